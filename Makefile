@@ -1,0 +1,80 @@
+# Imst-DSM build and test
+
+SHELL := /bin/bash
+ROOT := $(abspath .)
+BUILD := $(ROOT)/build
+JOBS ?= $(shell nproc)
+
+# Build configuration
+CLUSTER_SMS ?= 16
+SMEM_KIB ?= 256
+BANKS ?= 32
+TRACKERS ?= 64
+FEATURES ?=
+
+CONFIG_DEFINES := +define+IMD_CLUSTER_SMS=$(CLUSTER_SMS) +define+IMD_SMEM_KIB=$(SMEM_KIB) \
+  +define+IMD_BANKS=$(BANKS) +define+IMD_TRACKERS=$(TRACKERS) \
+  $(if $(findstring -MCAST,$(FEATURES)),+define+IMD_NO_MCAST) \
+  $(if $(findstring -FPAMO,$(FEATURES)),+define+IMD_NO_FPAMO) \
+  $(if $(findstring -ECC,$(FEATURES)),+define+IMD_NO_ECC)
+
+# A configuration variable given on the command line selects that build alone
+CONFIG_GIVEN := $(strip $(foreach v,CLUSTER_SMS SMEM_KIB BANKS TRACKERS FEATURES,\
+  $(filter command line,$(origin $(v)))))
+
+RTL_F := rtl/imd.f
+SHIPPED_BUILDS := default 4sm_64k nofeat 7sm_16b
+VERILATOR ?= verilator
+VERILATOR_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+  -O2 --build-jobs 2 -CFLAGS -O1
+
+export ROOT BUILD CONFIG_DEFINES CONFIG_GIVEN RTL_F VERILATOR VERILATOR_FLAGS \
+  CLUSTER_SMS SMEM_KIB BANKS TRACKERS FEATURES
+
+.PHONY: all lint elab test test-units ci model mutants synth pnr clean
+
+all: lint test elab
+
+include dv/router/router.mk
+include dv/target/target.mk
+include dv/alu/alu.mk
+include dv/ctrl/ctrl.mk
+include dv/top.mk
+include model/model.mk
+include dv/mutants/mutants.mk
+
+# Lint every shipped build with Verilator and slang
+lint:
+	@set -e; for b in $(SHIPPED_BUILDS); do \
+	  echo "lint: verilator $$b"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/build_$$b.f --top-module imd_top; \
+	  echo "lint: slang $$b"; \
+	  slang -q -f rtl/build_$$b.f --top imd_top; \
+	done; echo "PASS lint"
+
+# Elaborate in Yosys and refuse latches, loops, undriven and multiply driven nets
+ELAB_BUILDS := default 4sm_64k
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for b in $(ELAB_BUILDS); do \
+	  echo "elab: yosys $$b"; \
+	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$b.log -p "read_slang -D SYNTHESIS -f rtl/build_$$b.f --top imd_top; \
+	    hierarchy -check -top imd_top; proc; opt_clean; check -assert; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" > /dev/null || \
+	  { echo "FAIL elab $$b"; tail -20 $(BUILD)/elab/$$b.log; exit 1; }; \
+	done; echo "PASS elab"
+
+test: test-units test-top
+
+test-units: test-router test-target test-alu test-ctrl
+
+# Run every CI stage, even after one fails, and fail at the end
+CI_STAGES := lint elab test mutants
+ci:
+	@failed=0; for stage in $(CI_STAGES); do \
+	  echo "ci: make $$stage"; \
+	  $(MAKE) --no-print-directory -k $$stage || { echo "ci: stage $$stage failed"; failed=1; }; \
+	done; exit $$failed
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,3 @@
++define+IMD_CLUSTER_SMS=7
++define+IMD_BANKS=16
+-f rtl/imd.f

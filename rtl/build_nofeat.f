@@ -1,0 +1,4 @@
++define+IMD_NO_MCAST
++define+IMD_NO_FPAMO
++define+IMD_NO_ECC
+-f rtl/imd.f
