@@ -1,0 +1,222 @@
+=============
+Design review
+=============
+
+Before design work started, the architecture was reviewed by engineers
+who had no part in writing it and who saw only the requirements and the
+architecture. They worked concrete cases through it step by step and
+reported only faults they could show. Each fault is listed below with its
+failing case, its severity, the fix the architecture now carries and the
+test or run that covers it. Rows 18 to 22 come from a second review of
+the fixed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 32 16
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A store to rank 3 is delayed while epoch 0 is current. A
+       block-scope release moves to epoch 1 and completes at once on the
+       idle own rank. A cluster-scope release then moves back into epoch
+       0, finds the epoch-1 counters at zero and completes, so a flag
+       store overtakes the delayed data.
+     - High
+     - A release enters an epoch only when every counter of that epoch is
+       zero, and completes when the epoch it left has drained for its
+       scope.
+     - Not yet covered
+   * - 2
+     - A local-port store to D waits behind bank conflicts in the local
+       queue. ``cbar.arrive.release`` completes because no DSM counter
+       is busy, and a peer's ``dsm.ld`` of D after the barrier wins the
+       bank and reads the old value.
+     - High
+     - Local-port writes count against the own rank in the current epoch
+       until they are performed, so a release covers them.
+     - Not yet covered
+   * - 3
+     - A ``dsm.st`` to the own rank crosses the network while a later
+       local load of the same word reaches the bank first. In the same
+       way a barrier initialized by a local store is overwritten after a
+       faster own-rank ``txbar.expect``, and the wait hangs.
+     - High
+     - Own-rank flits bypass the network and enter the local queue. The
+       local port waits while an own-rank flit is between the ports, the
+       SM presents each warp's requests across both ports in program
+       order, and bulk source reads also pass through the local queue.
+     - Not yet covered
+   * - 4
+     - A 64-bit CAS on four lanes of one sector needs 64 bytes of compare
+       and swap values, which do not fit a 32-byte flit.
+     - Medium
+     - A CAS flit covers one 16-byte half-sector, with the compare values
+       in the low 16 bytes of the payload and the swap values in the high
+       16.
+     - Not yet covered
+   * - 5
+     - A bulk copy to rank 1 is followed by a cluster release and a flag
+       store. The peer sees the flag, acquires and reads rank 1 while the
+       copy is still in flight, although a release must wait for every
+       earlier remote write.
+     - Medium
+     - A copy counts once per destination and epoch until that
+       destination acknowledges it.
+     - Not yet covered
+   * - 6
+     - 32 lanes of ``atom.add`` hit one word that has a double-bit error.
+       Lane 0 returns poison, but lane 1 takes the forwarded value made
+       from bad data and writes it back with good ECC, which hides the
+       corruption.
+     - High
+     - Poison travels with a forwarded value. An operation that consumes
+       poison returns poison and writes nothing, so the word stays
+       uncorrectable.
+     - Not yet covered
+   * - 7
+     - A barrier word takes a double-bit error while a warp is parked on
+       it. Every posted decrement fails without a trace, the phase never
+       flips, and the waiter and the block's exit hang.
+     - High
+     - An uncorrectable error on a barrier wakes every warp parked on it
+       with poison and is logged. Parked waits have their own watchdog
+       limit.
+     - Not yet covered
+   * - 8
+     - A multicast copy goes to ranks 4 and 5, and rank 5 exits with half
+       a packet landed. The remaining flits fail one by one, and the
+       source completes the copy too early or never.
+     - High
+     - Bulk flits get no responses of their own. Each destination sends
+       one acknowledgment per copy when its last flit lands, carrying an
+       error bit kept per source and copy.
+     - Not yet covered
+   * - 9
+     - With 64 KiB per SM, a store to offset 0x18000 loses its high
+       address bits and overwrites the tile at 0x8000.
+     - Medium
+     - Out-of-range and misaligned accesses get their own lane statuses,
+       checked at the request agent and the bulk engine and again at the
+       target, which then writes nothing.
+     - Not yet covered
+   * - 10
+     - A corrected error occupies the only full error record, so the
+       address of a later uncorrectable error is lost. Corrected data is
+       never written back to memory.
+     - Medium
+     - An uncorrectable error replaces a held corrected record. A
+       corrected word is scrubbed by writing it back.
+     - Not yet covered
+   * - 11
+     - A new cluster id is launched onto an SM that still runs another
+       cluster's block, overwrites its rank map and breaks isolation.
+     - Medium
+     - A launch onto any live SM is refused and logged.
+     - Not yet covered
+   * - 12
+     - Local warps use all 32 banks every other cycle. Fixed
+       remote-priority cycles can fall where local is idle, so remote
+       gets 0.50 to 0.82 flit per cycle, short of the 75% and 90%
+       targets.
+     - High
+     - A work-conserving share with a deficit counter (its charging rule
+       is corrected by row 22). Local lanes displaced by remote join the
+       next wave. A lookahead of one entry on different words follows if
+       measurement still falls short.
+     - Not yet covered
+   * - 13
+     - One acknowledgment per packet and destination makes a 64 KiB
+       multicast to 15 ranks send 7,680 acknowledgments to one response
+       port. The copy runs at 27% of link rate and stalls that SM's load
+       responses.
+     - Medium
+     - One acknowledgment per copy and destination (row 8).
+     - Not yet covered
+   * - 14
+     - Every bulk flit with a barrier offset becomes a 64-bit
+       read-modify-write with write-back priority on the barrier's banks,
+       which slows data flits on those banks to about 57% of link rate.
+     - Medium
+     - The barrier engine combines consecutive byte counts for one
+       barrier into one update, at least one per 128-byte packet.
+     - Not yet covered
+   * - 15
+     - An FP32 add needs about 3.4 ns of logic. The execute stage gives
+       about 1.7 ns, and execute with write-back about 2.9 ns.
+     - Medium
+     - The FP add spans the correction, execute and write-back stages
+       with a stated budget per stage. A dependent operation on the same
+       word waits for the final result.
+     - Not yet covered
+   * - 16
+     - Each parked ``cbar.wait`` completes with a beat of its own. With 16
+       warps per block the last release leaves after 27 cycles, above
+       the 20-cycle target.
+     - Medium
+     - One release beat carries a mask of every warp it releases, and
+       barrier wakes do the same.
+     - Not yet covered
+   * - 17
+     - With the FP add split over stages, an integer ``exch`` or ``cas``
+       right behind an FP add on the same word forwards an unfinished
+       value.
+     - Medium
+     - The same-word interlock covers every operation that depends on an
+       FP result that is not yet final (row 15).
+     - Not yet covered
+   * - 18
+     - The last flit of a bulk copy is written while an earlier flit of
+       the same copy still replays a bank conflict. The acknowledgment
+       leaves, the source's release passes, and a peer reads stale data
+       in the earlier flit's words.
+     - High
+     - The target sends a copy's acknowledgment only after every earlier
+       bulk flit from that source has written all its words.
+     - Not yet covered
+   * - 19
+     - A load corrects a single-bit error in a word and keeps the
+       corrected value for the write-back. A store from another source to
+       that word is performed first, and the scrub then writes the old
+       value over it.
+     - High
+     - The scrub reads the word again in the atomic pipeline under the
+       same-address hold and never writes a value captured earlier. It
+       may be dropped when the word has been overwritten.
+     - Not yet covered
+   * - 20
+     - A remote 64-bit store is granted the bank of its low word while
+       the write-back takes the bank of its high word. An own-rank 64-bit
+       add reads both words in between and sees the new low half with the
+       old high half.
+     - High
+     - The two banks of an aligned 8-byte pair are granted together or
+       not at all whenever one flit or atomic accesses both words.
+     - Not yet covered
+   * - 21
+     - A block exits as soon as its node and target are idle, while a
+       peer's CAS is still in the request network and a multicast copy
+       has landed half its packets. These inbound accesses, sent before
+       the exit, then fail, although a block may not exit while inbound
+       accesses to its memory are unserved.
+     - High
+     - Once the node is quiet, every source holds new requests to that
+       SM, requests already sent and copies already begun are served,
+       and only then does the target become exited, after which the held
+       requests fail with the exited status.
+     - Not yet covered
+   * - 22
+     - The deficit is charged only on contended bank cycles. A remote
+       flit needs 8 banks while local traffic wants all 32, so contention
+       covers only remote's 8 banks. At a share of 4/16 remote gets 2 of
+       them per cycle, one flit every four cycles, although a quarter of
+       all bank cycles would carry a flit every cycle.
+     - High
+     - While remote requests wait, all bank cycles of the cycle count
+       toward the total, and remote wins contended banks while its
+       granted bank cycles are below its share of that total. A bank that
+       only one side wants still goes to it.
+     - Not yet covered
