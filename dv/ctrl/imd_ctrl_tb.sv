@@ -1,0 +1,88 @@
+// Control unit testbench
+
+module imd_ctrl_tb;
+  import imd_pkg::*;
+
+  localparam int unsigned Harnesses = 3;
+  localparam int unsigned CycleLimit = 400000;
+
+  // Small and odd builds beside the one selected by the build defines
+  localparam cfg_t CfgSmall = '{
+      cluster_sms: 2,
+      smem_kib: 64,
+      banks: 16,
+      trackers: 128,
+      mcast: 1'b0,
+      fpamo: 1'b1,
+      ecc: 1'b1
+  };
+  localparam cfg_t CfgOdd = '{
+      cluster_sms: 7,
+      smem_kib: 96,
+      banks: 16,
+      trackers: 32,
+      mcast: 1'b1,
+      fpamo: 1'b0,
+      ecc: 1'b0
+  };
+
+  logic                 clk;
+  bit   [Harnesses-1:0] done;
+  bit   [Harnesses-1:0] failed;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  imd_ctrl_harness #(
+      .Cfg (CfgDefault),
+      .Seed(32'h1234_5678),
+      .Name("build")
+  ) u_build (
+      .clk   (clk),
+      .done  (done[0]),
+      .failed(failed[0])
+  );
+
+  imd_ctrl_harness #(
+      .Cfg (CfgSmall),
+      .Seed(32'h0bad_cafe),
+      .Name("2sm")
+  ) u_small (
+      .clk   (clk),
+      .done  (done[1]),
+      .failed(failed[1])
+  );
+
+  imd_ctrl_harness #(
+      .Cfg (CfgOdd),
+      .Seed(32'h7777_0007),
+      .Name("7sm_noecc")
+  ) u_odd (
+      .clk   (clk),
+      .done  (done[2]),
+      .failed(failed[2])
+  );
+
+  // Finish when every harness is done; a hang fails
+  initial begin
+    int cycles;
+    cycles = 0;
+    while (done != '1 && cycles < CycleLimit) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (done != '1) begin
+      $display("FAIL ctrl: timeout after %0d cycles, done %b", cycles, done);
+      $fatal(1, "ctrl testbench timed out");
+    end
+    if (failed != '0) begin
+      $display("FAIL ctrl: %0d of %0d builds failed", $countones(failed), Harnesses);
+      $fatal(1, "ctrl testbench failed");
+    end
+    $display("PASS ctrl: %0d builds in %0d cycles", Harnesses, cycles);
+    $finish;
+  end
+
+endmodule

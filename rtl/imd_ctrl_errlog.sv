@@ -1,0 +1,240 @@
+// Control error log
+
+module imd_ctrl_errlog
+  import imd_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault,
+    localparam int unsigned Sms = Cfg.cluster_sms,
+    localparam int unsigned CountW = 16
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  err_report_t [       Sms-1:0][1:0] err_i,
+    input  logic                              launch_err_i,
+    input  logic        [       SmW-1:0]      launch_err_sm_i,
+    input  logic        [ClusterIdW-1:0]      launch_err_cluster_i,
+    input  logic                              clear_i,
+    output logic                              valid_o,
+    output logic                              overflow_o,
+    output logic                              uncorrectable_o,
+    output err_kind_e                         kind_o,
+    output logic        [       SmW-1:0]      reporter_o,
+    output logic        [       SmW-1:0]      source_o,
+    output logic        [   OffsetW-1:0]      offset_o,
+    output logic        [    CountW-1:0]      count_o,
+    output logic        [    CountW-1:0]      ce_count_o
+);
+
+  localparam int unsigned NodeReports = 2 * Sms;
+  localparam int unsigned NodeCountW = $clog2(NodeReports + 1);
+  localparam int unsigned BatchW = NodeCountW + 1;
+  localparam logic [CountW-1:0] CountMax = '1;
+
+  typedef struct packed {
+    logic               valid;
+    err_kind_e          kind;
+    logic [SmW-1:0]     reporter;
+    logic [SmW-1:0]     source;
+    logic [OffsetW-1:0] offset;
+  } record_t;
+
+  // Registered node reports
+  record_t [NodeReports-1:0] node_q;
+  logic    [NodeReports-1:0] unused_extra;
+
+  // Summary of one cycle of node reports
+  logic    [NodeReports-1:0] node_valid;
+  logic    [NodeReports-1:0] node_ue;
+  logic    [NodeReports-1:0] node_ce;
+  logic    [NodeReports-1:0] first_onehot;
+  logic    [NodeReports-1:0] ue_onehot;
+  record_t                   first;
+  record_t                   first_ue;
+  logic    [ NodeCountW-1:0] node_count;
+  logic    [ NodeCountW-1:0] node_ce_count;
+  record_t                   first_q;
+  record_t                   first_ue_q;
+  logic    [ NodeCountW-1:0] node_count_q;
+  logic    [ NodeCountW-1:0] node_ce_count_q;
+
+  // Batch with the launch refusal behind the node reports
+  record_t                   refusal;
+  record_t                   batch_first;
+  record_t                   batch_pick;
+  logic                      batch_any;
+  logic    [     BatchW-1:0] batch_count;
+
+  // Log state
+  record_t                   record_q;
+  logic    [     CountW-1:0] count_q;
+  logic    [     CountW-1:0] ce_count_q;
+  record_t                   record_keep;
+  record_t                   record_fresh;
+  logic    [     BatchW-1:0] count_add;
+  logic    [       CountW:0] count_sum;
+  logic    [       CountW:0] ce_sum;
+  logic    [     CountW-1:0] count_keep;
+  logic    [     CountW-1:0] ce_keep;
+  logic    [     CountW-1:0] count_fresh;
+
+  // Register node reports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_q <= '0;
+    end else begin
+      for (int sm = 0; sm < Sms; sm++) begin
+        for (int port = 0; port < 2; port++) begin
+          node_q[2*sm+port].valid    <= err_i[sm][port].valid;
+          node_q[2*sm+port].kind     <= err_i[sm][port].kind;
+          node_q[2*sm+port].reporter <= SmW'(sm);
+          node_q[2*sm+port].source   <= err_i[sm][port].source;
+          node_q[2*sm+port].offset   <= err_i[sm][port].offset;
+        end
+      end
+    end
+  end
+
+  for (genvar sm = 0; sm < Sms; sm++) begin : g_unused
+    for (genvar port = 0; port < 2; port++) begin : g_port
+      assign unused_extra[2*sm+port] = ^err_i[sm][port].extra;
+    end
+  end
+
+  for (genvar index = 0; index < NodeReports; index++) begin : g_flags
+    assign node_valid[index] = node_q[index].valid;
+    assign node_ue[index] = node_q[index].valid && (node_q[index].kind == ErrUncorrected);
+    assign node_ce[index] = node_q[index].valid && (node_q[index].kind == ErrCorrected);
+  end
+
+  // Pick the lowest report and the lowest uncorrectable one
+  assign first_onehot[0] = node_valid[0];
+  assign ue_onehot[0] = node_ue[0];
+  for (genvar index = 1; index < NodeReports; index++) begin : g_pick
+    assign first_onehot[index] = node_valid[index] && !(|node_valid[index-1:0]);
+    assign ue_onehot[index] = node_ue[index] && !(|node_ue[index-1:0]);
+  end
+
+  always_comb begin
+    first    = '0;
+    first_ue = '0;
+    for (int index = 0; index < NodeReports; index++) begin
+      first |= first_onehot[index] ? node_q[index] : '0;
+      first_ue |= ue_onehot[index] ? node_q[index] : '0;
+    end
+  end
+
+  // Count the reports
+  always_comb begin
+    node_count    = '0;
+    node_ce_count = '0;
+    for (int index = 0; index < NodeReports; index++) begin
+      node_count += NodeCountW'(node_valid[index]);
+      node_ce_count += NodeCountW'(node_ce[index]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q         <= '0;
+      first_ue_q      <= '0;
+      node_count_q    <= '0;
+      node_ce_count_q <= '0;
+    end else begin
+      first_q         <= first;
+      first_ue_q      <= first_ue;
+      node_count_q    <= node_count;
+      node_ce_count_q <= node_ce_count;
+    end
+  end
+
+  // Append the launch refusal
+  assign refusal = '{
+          valid: launch_err_i,
+          kind: ErrLaunch,
+          reporter: launch_err_sm_i,
+          source: '0,
+          offset: OffsetW'(launch_err_cluster_i)
+      };
+  assign batch_first = first_q.valid ? first_q : refusal;
+  assign batch_any = batch_first.valid;
+  assign batch_count = BatchW'(node_count_q) + BatchW'(launch_err_i);
+
+  // Hold the first report, unless it is corrected and an uncorrectable one is in the batch
+  assign batch_pick = (batch_first.kind == ErrCorrected && first_ue_q.valid) ? first_ue_q :
+      batch_first;
+
+  always_comb begin
+    record_keep = record_q;
+    if (!record_q.valid) begin
+      record_keep = batch_any ? batch_pick : '0;
+    end else if (record_q.kind == ErrCorrected && first_ue_q.valid) begin
+      record_keep = first_ue_q;
+    end
+  end
+
+  assign record_fresh = batch_any ? batch_pick : '0;
+
+  // Count every report after the first
+  assign count_add = (!record_q.valid && batch_any) ? batch_count - 1'b1 : batch_count;
+  assign count_sum = {1'b0, count_q} + (CountW + 1)'(count_add);
+  assign ce_sum = {1'b0, ce_count_q} + (CountW + 1)'(node_ce_count_q);
+  assign count_keep = count_sum[CountW] ? CountMax : count_sum[CountW-1:0];
+  assign ce_keep = ce_sum[CountW] ? CountMax : ce_sum[CountW-1:0];
+  assign count_fresh = batch_any ? CountW'(batch_count - 1'b1) : '0;
+
+  // Apply a clear ahead of the batch of the same cycle; it selects late to stay off the adders
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_q   <= '0;
+      count_q    <= '0;
+      ce_count_q <= '0;
+    end else if (clear_i) begin
+      record_q   <= record_fresh;
+      count_q    <= count_fresh;
+      ce_count_q <= CountW'(node_ce_count_q);
+    end else begin
+      record_q   <= record_keep;
+      count_q    <= count_keep;
+      ce_count_q <= ce_keep;
+    end
+  end
+
+  assign valid_o = record_q.valid;
+  assign overflow_o = (count_q != '0);
+  assign uncorrectable_o = record_q.valid && (record_q.kind == ErrUncorrected);
+  assign kind_o = record_q.kind;
+  assign reporter_o = record_q.reporter;
+  assign source_o = record_q.source;
+  assign offset_o = record_q.offset;
+  assign count_o = count_q;
+  assign ce_count_o = ce_count_q;
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  for (genvar sm = 0; sm < Sms; sm++) begin : g_report_a
+    for (genvar port = 0; port < 2; port++) begin : g_port_a
+      report_kind_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       err_i[sm][port].valid |-> err_i[sm][port].kind != ErrNone);
+    end
+  end
+  empty_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !record_q.valid |-> count_q == '0);
+  empty_record_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !record_q.valid |-> record_q == '0);
+  count_saturates_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   count_q == CountMax && !clear_i |=> count_q == CountMax);
+  count_monotonic_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear_i |=> count_q >= $past(count_q));
+  ce_saturates_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ce_count_q == CountMax && !clear_i |=> ce_count_q == CountMax);
+  record_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   record_q.valid && record_q.kind != ErrCorrected && !clear_i
+                   |=> $stable(record_q));
+  // verilog_format: on
+`endif
+
+endmodule
