@@ -1,0 +1,293 @@
+======
+Router
+======
+
+``imd_router`` is a single-hop crossbar with credit flow control on every
+link. The top level uses it twice. The request network has two virtual
+channels (ordered is channel 0, bulk is channel 1), and the response
+network has one. Each input keeps one FIFO per channel, a separable
+input-first allocator grants up to two flits per output and cycle, and
+each output holds its flits in a shared buffer that drains one flit
+per cycle toward the target. The flit is opaque to the router and is
+passed in as the type parameter ``flit_t``, so you can use the same
+module for both networks.
+
+Parameters and ports
+====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Ports``
+     - 4
+     - Inputs and outputs, 2 to 16, any value.
+   * - ``Channels``
+     - 2
+     - Virtual channels, 1 or 2.
+   * - ``InDepth``
+     - ``RouterInDepth`` (8)
+     - Input FIFO entries per channel, which is also the number of
+       credits each source starts with per channel.
+   * - ``OutCredits``
+     - ``TargetQueueDepth`` (8)
+     - Ingress entries per channel at each target, which is the number
+       of credits the router starts with per output and channel.
+   * - ``flit_t``
+     - ``req_flit_t``
+     - Packed flit type.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 22 46
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``in_valid_i``
+     - in
+     - ``[Ports]``
+     - A flit is presented on the input.
+   * - ``in_channel_i``
+     - in
+     - ``[Ports][ChannelW]``
+     - Its channel.
+   * - ``in_dest_i``
+     - in
+     - ``[Ports][Ports]``
+     - Its destination, one-hot by physical output.
+   * - ``in_flit_i``
+     - in
+     - ``flit_t [Ports]``
+     - The flit.
+   * - ``in_credit_o``
+     - out
+     - ``[Ports][Channels]``
+     - One pulse for every input entry that is freed.
+   * - ``out_valid_o``
+     - out
+     - ``[Ports]``
+     - A flit is presented to the target, from a register.
+   * - ``out_channel_o``
+     - out
+     - ``[Ports][ChannelW]``
+     - Its channel.
+   * - ``out_flit_o``
+     - out
+     - ``flit_t [Ports]``
+     - The flit.
+   * - ``out_credit_i``
+     - in
+     - ``[Ports][Channels]``
+     - One pulse for every ingress entry the target frees.
+
+``ChannelW`` is 1 for both channel counts. There is no ready signal. A
+source must assert ``in_valid_i`` for a channel only while it holds a
+credit for that channel, and the router asserts ``out_valid_o`` for a
+channel only while it holds a credit for that output and channel. Both
+sides start with full credit when ``rst_n`` is released, so you must reset
+sources, router and targets together.
+
+Pipeline
+========
+
+A flit presented in cycle *t* is on ``out_valid_o`` in cycle *t* + 4 when
+nothing competes with it. The four stages are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Stage
+     - Cycle
+     - Work
+   * - Buffer write
+     - *t*
+     - The flit and its destination are written into the input FIFO of
+       its channel.
+   * - Allocation
+     - *t* + 1
+     - Each input offers one head, and each output grants up to two
+       offers. A granted head is copied into the input's switch register
+       and popped, and its credit pulse is registered, so ``in_credit_o``
+       pulses in cycle *t* + 2.
+   * - Traversal
+     - *t* + 2
+     - The crossbar moves up to two switch registers to each output,
+       which writes them into free entries of its buffer.
+   * - Link
+     - *t* + 3
+     - Each output picks a channel that has a flit and a credit, and
+       loads the flit into the link register.
+
+The long paths at 16 ports sit in separate stages. The allocation stage
+starts from the FIFO read pointers and ages and ends at the FIFO pointers
+and the switch register enables. It holds the head read, the room check,
+the channel pick, one age comparison matrix shared by all outputs and two
+16-input reductions per output. Each output's room is computed from
+registered counts and from the registered valid and channel of each grant
+slot, so it does not wait for the crossbar. The 16-way crossbar runs in
+the traversal stage from the switch registers and the registered grant
+selects. A Yosys mapping of the 16-port, 2-channel router onto two-input
+gates puts its longest path at 51 gate levels, on the allocation path. No
+timing run on ASAP7 has been made yet.
+
+Allocator
+=========
+
+The age of a head flit is the number of cycles it has been at the head of
+its FIFO, held in 6 bits and saturating at 63.
+
+Input stage
+  A head is eligible when the output buffer of its destination has room
+  for its channel. Each input offers the older of its eligible heads. On
+  equal ages it offers the channel that was not granted last.
+
+Output stage
+  Each output grants the oldest offer and then the oldest of the rest,
+  so at most two per cycle. Equal ages are ordered by a rotating pointer,
+  which moves one past the first winner after every cycle with a grant.
+
+Each input offers one head, so it receives at most one grant and sends
+at most one flit per cycle. Flits of one input channel leave its FIFO in
+order and enter one output's channel queue in that order, so order holds
+per source, destination and channel.
+
+Grant bound
+-----------
+
+An eligible cycle of a head flit is a cycle in which the output buffer of
+its destination has room for its channel. A head whose age has not
+saturated is granted within ``Ports * Channels / 2`` (rounded down)
+eligible cycles in which it is not granted, so at the latest in the next
+one. At 16 ports and 2 channels that is 16 missed eligible cycles.
+
+Ages grow by one per cycle, so until the head saturates, every offer that
+beats it at its input or its output became a head no later than it did.
+At most ``Ports * Channels - 1`` such heads exist when it reaches the
+head. In a missed eligible cycle, either its output grants two of them,
+or its input offers its other channel's older head, which is granted or
+loses to two of them. Every missed cycle therefore removes two of those
+heads for good, except the single cycle in which the other channel's head
+is itself granted. The assertion ``grant_bound_a`` checks the bound on
+every head in every test, counting only cycles before the head saturates.
+A head saturates after waiting 63 cycles, which in the tests happened
+only while targets withheld credit. Saturated heads share the rotating
+tie-break, for which no bound is claimed.
+
+Output buffer
+=============
+
+Each output holds 28 flit entries shared by its channels, with one queue
+of entry numbers per channel. A channel may hold at most 24 entries, so
+the other channel always finds 4. A bulk flit without credit therefore
+never blocks an ordered one. Up to two flits are written per cycle into
+the two lowest free entries, and one leaves per cycle, from the channel
+that has a flit and a credit, rotating between the two when both have.
+
+An output reports room for a channel only while two more flits fit,
+because both grant slots of one cycle may pick the same channel. The
+count includes the flits being written in the same cycle. The entries are
+registers rather than a RAM, because two flits can land in one cycle.
+
+Smaller output buffers fall short of the throughput target. An earlier
+version of this router had a separate queue per channel, and on the
+throughput test below it delivered 0.55 flit per cycle and input for
+uniform traffic in four-flit bursts at 4 entries per channel, 0.66 at 8,
+0.75 at 16 and 0.77 at 20. The four flits of a 128-byte store share one
+destination, so a collision at an output lasts several cycles, and only
+buffering at the output keeps the other outputs fed. A lookahead of two
+entries per input channel, estimated with a cycle-level model but not
+built, gained at most 0.04 at 4 and 8 entries, because the second entry
+nearly always has the same destination as the head. Sharing 28 entries
+between the two channels gives a single channel 24 entries for the
+storage of 14 per channel.
+
+Multicast
+=========
+
+The bulk channel will carry a destination mask that ``imd_mcast`` forks
+once it holds credit on every output of the mask. It fits between the
+bulk FIFO head and the allocator, where a head's destination becomes the
+request of its input. Until it exists, ``dest_onehot_a`` requires every
+destination to be one-hot.
+
+Reset
+=====
+
+``rst_n`` clears the FIFOs, the output buffers, the ages, the pointers and
+both sets of credit counters, and every flit inside the router is lost.
+No input accepts a flit while ``rst_n`` is low, and a flit presented in
+the first cycle after it rises is accepted.
+
+Assertions
+==========
+
+Each module ends with its assertions. Between them they check that:
+
+* every destination is one-hot and every channel is in range,
+* no input FIFO overflows, so every source respected its credits,
+* each input gets at most one grant and each output at most two per
+  cycle, and only offers are granted,
+* no output buffer or channel queue overflows, and entries are written
+  only when free and read only when used,
+* no credit counter underflows or overflows,
+* an output with a flit and a credit always sends, and
+* every head meets the grant bound.
+
+Verification
+============
+
+You run the testbench with::
+
+   make test-router
+
+It builds one Verilator model in ``build/router/`` that runs eight
+configurations side by side, at 2, 4, 7 and 16 ports with one and two
+channels, each on its own fixed seed. The 16-port configurations use the
+package flit types, and the smaller ones a 69-bit test flit. Every
+configuration runs:
+
+* random traffic at full and reduced rates, with targets that free their
+  entries at random and stall for up to 40 cycles,
+* a reset in mid-traffic, followed by a flit on every input in the first
+  cycle after reset, and
+* a drain, after which every flit, source credit and target entry must be
+  home.
+
+The scoreboard keeps the flits sent on each source, destination and
+channel, and checks every flit that arrives against the oldest one of its
+stream, so it finds a lost, duplicated, corrupted or reordered flit. It
+also checks that no output sends past its credits. A reset clears it.
+The 16-port configurations then measure saturation throughput on
+channel 0 with every target freeing an entry each cycle, over 10,000 cycles after 500 cycles
+of warm-up, and fail if a figure is under its target. Each configuration
+prints one ``PASS`` or ``FAIL`` line, and the run fails if any does.
+
+.. list-table:: Measured at 16 ports, in flits per cycle and input
+   :header-rows: 1
+   :widths: 40 15 15 15
+
+   * - Traffic
+     - Target
+     - 1 channel
+     - 2 channels
+   * - Uniform destinations, four-flit bursts
+     - 0.75
+     - 0.807
+     - 0.780
+   * - Permutation
+     - 0.90
+     - 1.000
+     - 1.000
+
+The shortest latency measured is 4 cycles in every configuration. The
+most missed eligible cycles measured for one head were 15 against the
+bound of 16 at 16 ports and 2 channels, 7 against 7 at 7 ports and 2
+channels, and 4 against 4 at 4 ports and 2 channels. No head reached the
+saturated age during the throughput measurements. The two-channel router
+measures lower because one channel may use only 24 of the 28 entries.

@@ -1,0 +1,19 @@
+# Router unit test
+
+ROUTER_BUILD := $(BUILD)/router
+ROUTER_SOURCES := dv/router/router.vlt rtl/imd_pkg.sv rtl/imd_fifo.sv rtl/imd_credit.sv rtl/imd_age_arb.sv \
+  rtl/imd_router_queue.sv rtl/imd_router_output.sv rtl/imd_router.sv \
+  dv/router/imd_router_harness.sv dv/router/imd_router_tb.sv
+
+.PHONY: test-router
+
+test-router: $(ROUTER_BUILD)/Vimd_router_tb
+	@echo "test-router: running every configuration"
+	@$(ROUTER_BUILD)/Vimd_router_tb
+
+$(ROUTER_BUILD)/Vimd_router_tb: $(ROUTER_SOURCES)
+	@echo "test-router: building"
+	@mkdir -p $(ROUTER_BUILD)
+	@$(VERILATOR) --binary $(VERILATOR_FLAGS) --timescale 1ns/1ps --top-module imd_router_tb \
+	  --Mdir $(ROUTER_BUILD) -o Vimd_router_tb $(ROUTER_SOURCES) > $(ROUTER_BUILD)/build.log 2>&1 || \
+	  { tail -40 $(ROUTER_BUILD)/build.log; exit 1; }
