@@ -1,0 +1,402 @@
+============================
+Target agent and atomic unit
+============================
+
+Every node has one target agent (``imd_target``). It owns the node's
+shared memory, takes requests from the request network, from the node's
+own request agent and from the local port, and answers each of them. The
+atomic unit (``imd_atomic``) sits inside it and performs every
+read-modify-write: atomics, sub-word stores and scrubs.
+
+The memory is ``BANKS`` banks of 32-bit words (32 by default, or 16).
+Word ``w`` lies in bank ``w mod BANKS`` at row ``w / BANKS``. Each bank is
+one ``imd_sram_1rw`` of ``bank_rows`` rows, 39 bits wide with ``ECC`` and
+32 bits without. A bank does one read or one write per cycle.
+
+Structure
+=========
+
+The target is split into these modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``imd_target``
+     - Ingress queues, local queue, banks, sweep, bank port multiplexers,
+       read decoding, scrub queue, error report and response output
+   * - ``imd_target_flit``
+     - Head of one flit queue: checks, word sorting, bank requests,
+       atomic-pipeline operations and retirement. Used for the ordered
+       queue, the bulk queue and own-rank flits
+   * - ``imd_target_warp``
+     - Head of the local queue for local-port warps: lane checks, read
+       sharing and waves
+   * - ``imd_target_arb``
+     - Per-bank grants, the remote share and the choice of the one
+       operation that enters the atomic pipeline
+   * - ``imd_target_rsp``
+     - Response slots of the ordered queue and of own-rank flits
+   * - ``imd_target_lrsp``
+     - Response slots of the local port
+   * - ``imd_target_bulk``
+     - Error state per source and copy, and the bulk acknowledgments
+   * - ``imd_atomic``
+     - The four-stage read-modify-write pipeline
+   * - ``imd_target_pkg``
+     - Types shared by these modules
+
+Queues
+======
+
+Remote flits arrive on two channels. Each channel has its own queue of
+``TargetQueueDepth`` (8) entries, and the router holds one credit per
+entry. A credit pulse on ``net_credit_o`` returns one credit in the cycle
+after an entry leaves its queue for the queue head.
+
+The local queue holds, in acceptance order, local-port warps and own-rank
+flits. When both ports offer a request in the same cycle, the local port
+is taken and the own-rank flit waits one cycle, so the local port is
+ordered first. The local queue serves one entry at a time: an own-rank
+flit goes to its flit head and a warp to the warp head, and the next entry
+starts only when the current one has retired.
+
+Each queue is served in order from its head. A head retires in the cycle
+in which its last word is granted, and the next entry moves up in the
+same cycle, so a head that is granted at once takes one cycle. A flit
+head reserves its response slot as it moves up, so the bank pipeline
+never waits for the response network. A bulk flit that is the last of its
+copy reserves space for the copy's acknowledgment in the same way.
+
+Until the initialization sweep has ended, ``lmem_req_ready_o`` and
+``own_ready_o`` stay low and no ingress entry moves up. Flits may still
+arrive against the router's credits and wait in their queues.
+
+Serving a flit
+==============
+
+A flit head first checks the flit, in this order.
+
+#. The target is live and the flit's cluster id equals the node's, or the
+   flit fails with ``StExited``.
+#. The sector lies inside ``SMEM_KIB``, or the flit fails with
+   ``StRange``.
+#. ``ReqTxbarExpect``, ``ReqTxbarArrive`` and ``ReqTxbarWait`` get
+   ``StUnsupported``, as does an atomic with a floating-point function in
+   a build without ``FPAMO`` or with a 64-bit floating-point lane.
+#. A store or bulk flit with ``txbar_en`` writes its data but answers
+   ``StUnsupported``, because the barrier update is not built.
+
+A failing flit accesses nothing and is reported once on ``err_o``
+(``ErrExited`` or ``ErrRange``, with the requesting SM and the sector's
+byte offset).
+
+The words of a flit are then sorted. A load reads every word with a byte
+enabled. A store or bulk flit writes each word with all four bytes
+enabled directly, after encoding it, and sends each partly enabled word
+to the atomic pipeline as a merge. An atomic flit sends one operation per
+lane to the atomic pipeline. The response of a load carries the whole
+sector with bytes not requested set to zero, and the response of an
+atomic carries each lane's old value at its word position.
+
+Bank arbitration
+================
+
+Every bank grants independently every cycle, and a head keeps the words
+it was not granted for a later cycle. These are the requesters of a bank,
+in priority order.
+
+#. The write-back of the atomic pipeline.
+#. A scrub entering the atomic pipeline.
+#. The side that is owed bank cycles, with its atomic-pipeline operation
+   first and then its plain accesses. On the remote side the ordered and
+   bulk heads take turns at going first.
+#. The other side, in the same order.
+
+A bank that only one requester wants goes to it, so no bank is idle while
+a request waits for it, except for the hold and the pair rule below.
+
+*Pair rule.* When a flit accesses both words of an aligned 8-byte pair,
+their two banks are granted together or not at all. A 64-bit atomic reads
+both words in one cycle. A 64-bit value is therefore never seen half
+written. Words of different pairs may still be granted in different
+cycles.
+
+*Waves.* A local warp is served in waves. In each cycle every bank takes
+the lowest pending lane that uses it. Lanes that read the same word are
+served by one access, so a warp whose lanes all read one word takes one
+wave. Lanes of a write that meet on one word are written in lane order,
+so the higher lane wins. A lane that loses its bank to a higher-priority
+requester stays pending and joins the next wave. A sub-word local write
+goes to the atomic pipeline as a merge.
+
+*Same-address hold.* A plain read or write of a word that an operation in
+the atomic pipeline has read but not yet written waits until that write
+is done. Each head compares its own words with the words of the correct
+and execute stages before it asks for banks, so the compare stays off the
+grant path. A held lane of a warp does not lead its bank in that cycle,
+and every lane on the same word is held alike, so lanes of one word still
+go in lane order. The write stage needs no compare, because its write
+takes the bank.
+
+Remote share
+------------
+
+The remote share is set in sixteenths (``REMOTE_SHARE``, 0 to 16, larger
+values act as 16). The arbiter keeps a signed deficit in sixteenths of a
+bank cycle. In every cycle in which a remote head has work, the deficit
+grows by ``share`` x ``BANKS`` plus one and shrinks by 16 for every bank
+granted to the remote side. While the deficit is positive the remote side
+is owed bank cycles and goes first. The deficit is clamped to
+4 x 16 x ``BANKS`` in both directions.
+
+The charge covers all ``BANKS`` bank cycles of every waiting cycle, not
+only the contended ones, so remote traffic receives at least its share of
+all bank cycles whenever it can use them. The extra sixteenth per cycle
+(62.5 bank cycles per 1,000 cycles) covers the deficit's swing of up to
+one cycle's grants, so a 1,000-cycle window never ends below the share.
+Remote traffic cannot exceed one flit, eight words, per cycle, because the
+router delivers one flit per cycle, so a share above eight words per cycle
+gives remote traffic every word it offers.
+
+Atomic pipeline
+===============
+
+``imd_atomic`` accepts one 32-bit or 64-bit lane operation per cycle. An
+operation is one of an atomic function, a sub-word merge, or a scrub.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - Read
+     - The operation wins its banks (both words of a 64-bit operation) and
+       reads them
+   * - Correct
+     - SECDED correction, the forwarding multiplexer, floating-point
+       exponent compare and alignment
+   * - Execute
+     - Integer function, merge, floating-point add and normalize
+   * - Write
+     - Floating-point rounding, ECC encoding and the bank write, with
+       priority at its banks
+
+Forwarding sources, youngest first, for each word of an operation in the
+correct stage:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Source
+     - Use
+   * - Execute stage (one ahead)
+     - The value is taken at the start of the execute stage from the
+       write stage's register. Integer operations only
+   * - Write stage (two ahead)
+     - The registered integer result
+   * - Written register (three ahead)
+     - The value written in the previous cycle. An operation three behind
+       the write of its word shares the bank with that write instead of
+       reading it
+   * - Bank
+     - The corrected read data
+
+An integer operation right behind another on the same word therefore
+takes its result with no stall. A floating-point result is final only
+after rounding in the write stage, so an operation waits while an
+operation on one of its words one stage ahead is a floating-point
+operation or it is one itself, and while the operation two ahead is a
+floating-point operation. The wait is at most two cycles. A
+floating-point operation behind an integer operation one ahead waits one
+cycle, because its alignment needs the old value in the correct stage.
+
+Poison travels with a forwarded value. An operation that reads or takes a
+word with an uncorrectable error returns poison, writes nothing and
+passes the poison on, so the word stays uncorrectable in memory. A
+compare-and-swap whose compare fails writes nothing, unless its read
+corrected a word, in which case it writes the old value back.
+
+ECC, scrub and fault injection
+==============================
+
+After reset every bank is swept to zero with good check bits, one row per
+cycle in all banks at once. The sweep takes ``bank_rows`` cycles, and
+``init_done_o`` rises in the cycle after the last row is written.
+
+Every word read is decoded one cycle after its bank read. A single-bit
+error is corrected and reported once (``ErrCorrected``, with the
+requesting SM and the word's byte offset). An atomic or merge that
+corrects a word writes the word back anyway. A load that corrects a word
+queues a scrub of it: the scrub enters the atomic pipeline as a fresh
+read-modify-write of the word, under the normal hold and forwarding, and
+writes the corrected value only if its own read needed correction. It
+never writes a value captured by the load, so a store that lands between
+the load and the scrub survives. The scrub's own read reports nothing.
+
+An uncorrectable error is reported once (``ErrUncorrected``). A load word
+or local lane returns zero data with its poison bit.
+
+While ``ecc_inject_i.armed`` is set after the sweep, the next cycle with
+any bank write inverts data bit 0 (bits 0 and 1 with ``double_bit``) of
+the word written to the lowest-numbered bank written in that cycle, and
+``ecc_inject_taken_o`` pulses once. The cycle right after the pulse is
+skipped, because the control unit drops the arm one cycle later. Without
+``ECC`` the pulse is given and the data is left alone.
+
+Responses
+=========
+
+Every ordered flit and every own-rank flit gets one response flit:
+``RspData`` for loads, atomics and ``ReqTxbarWait``, ``RspAck`` for the
+others. The ordered and own-rank slots each keep their responses in
+arrival order. The response output takes the ordered slots, the own-rank
+slots and the bulk acknowledgments in turn, and a flit it offers stays
+unchanged until ``rsp_ready_i`` takes it.
+
+The bulk queue retires its flits in arrival order, and a bulk flit
+retires only when every word it writes is in the banks, merges included.
+When the last flit of a copy retires, one ``RspBulkAck`` for that source
+and copy is queued, so every earlier bulk flit from that source has
+written all its words by then. The target keeps the first failing status
+of every source and copy, sends it in the acknowledgment and clears it.
+
+The local port answers every warp once, in order, with per-lane data,
+``poison`` and ``range_err``. A lane past ``SMEM_KIB`` is not accessed and
+is reported once per warp with ``ErrRange``.
+
+``idle_o`` is high when the sweep has ended, every queue is empty and no
+accepted request is in flight or waiting for its response.
+
+Room for later units
+====================
+
+The local queue entry carries a kind (``local_kind_e``) with room for the
+bulk engine's packet reads, and the atomic pipeline's owner (``src_e``)
+and operation kind (``aop_kind_e``) have room for barrier updates from the
+transaction-barrier engine. Both are new requesters of existing paths.
+
+Testing
+=======
+
+``make test-target`` builds the testbench in ``build/target/`` for the
+default build and for a 16-bank, 96 KiB build without ECC, and runs every
+test on each. A configuration variable on the command line builds that
+configuration alone. The testbench keeps its own memory model, computes
+integer atomic results from the instruction definitions and floating-point
+results with the host's floating-point arithmetic through DPI-C.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``sweep_first_cycle``
+     - Sweep length, no port ready and no credit returned during the
+       sweep, a local access accepted in the first cycle after it
+   * - ``loads_stores``
+     - Loads and stores on the ordered queue, own-rank flits and the local
+       port
+   * - ``waves``
+     - Conflict-free, same-bank and broadcast warps and their wave counts
+   * - ``partial_writes``
+     - Sub-word stores from every queue, merged in the atomic pipeline
+   * - ``local_queue_order``
+     - Program order between local-port warps and own-rank flits on one
+       word
+   * - ``atomics``
+     - Every function, 32 and 64 bits, compare-and-swap in both halves,
+       floating-point functions
+   * - ``forwarding``
+     - Dependent chains on one word mixing integer and floating-point
+       functions, and their throughput
+   * - ``same_word_across_queues``
+     - Adds from the ordered and local queues on one word return every
+       value of one serial order
+   * - ``ecc_scrub_poison``
+     - Injection, correction, one report per error, scrub, poison through
+       forwarded atomics, repair by a full-word store
+   * - ``scrub_vs_store``
+     - A store right after a correcting load survives the scrub
+   * - ``pair_atomicity``
+     - A remote 64-bit store whose high bank is busy against an own-rank
+       64-bit add on the pair
+   * - ``bulk_ack_order``
+     - At every acknowledgment, every word of the copy is already in its
+       bank, and a copy's first error reaches its acknowledgment
+   * - ``refusals``
+     - Exited target, foreign cluster, out-of-range sectors and lanes,
+       unsupported operations
+   * - ``remote_share``
+     - Remote bank cycles per 1,000-cycle window under saturating local
+       reads
+   * - ``random_backpressure``
+     - Random traffic on every queue with backpressure on both responses
+   * - ``reset_mid_traffic``
+     - Reset during traffic, then zero memory and the first access after
+       the sweep
+
+Measured results
+================
+
+These figures were measured with ``make test-target`` at seed 1. The
+remote share was measured at the ports, as eight bank cycles per credited
+remote flit, with local warps reading every bank in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Measurement
+     - Required
+     - 32 banks
+     - 16 banks
+   * - Remote share 2/16, lowest window
+     - 12.5 %
+     - 12.7 %
+     - 12.8 %
+   * - Remote share 4/16, lowest window
+     - 25.0 %
+     - 25.0 %
+     - 25.4 %
+   * - Remote share 8/16, lowest window
+     - 50.0 %, or every remote word offered
+     - 25.0 % (one flit per cycle)
+     - 50.0 %
+   * - 32 dependent integer adds on one word, first request to last response
+     - one add per cycle
+     - 48 cycles
+     - 48 cycles
+   * - 16 dependent FP32 adds on one word, first request to last response
+     - at most two cycles of wait per add
+     - 55 cycles
+     - 55 cycles
+   * - Local read warp, one lane per bank, request to response
+     - one wave
+     - 5 cycles
+     - 6 cycles (two waves)
+   * - Local read warp, 32 lanes on one bank, request to response
+     - 32 waves
+     - 36 cycles
+     - 36 cycles
+
+Known limitations
+=================
+
+* The target reports at most one error per cycle. When several errors
+  occur in one cycle, the most severe is reported and the others are
+  lost.
+* At most one scrub is queued per cycle, and the scrub queue holds two.
+  A corrected word that finds no room is not scrubbed, and its next read
+  corrects and reports it again.
+* The local queue serves one entry at a time, so a warp whose lanes lost
+  banks to remote traffic leaves the other banks idle in its next wave.
+* Timing at 533 MHz has not been checked by synthesis. The likely long
+  paths are the warp head's per-bank lane selection into the grant chain
+  and the bank address multiplexers, and the correct stage of the atomic
+  pipeline.

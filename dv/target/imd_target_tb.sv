@@ -1,0 +1,883 @@
+// Target agent testbench
+
+`timescale 1ns / 1ps
+
+module imd_target_tb;
+
+  import imd_pkg::*;
+  import imd_target_ref_pkg::*;
+
+  localparam cfg_t Cfg = CfgDefault;
+  localparam int Banks = Cfg.banks;
+  localparam int Words = Cfg.smem_kib * 256;
+  localparam int Sectors = Words / FlitWords;
+  localparam int Rows = Words / Banks;
+  localparam int Groups = Banks / FlitWords;
+  localparam int NodeId = 3;
+  localparam logic [ClusterIdW-1:0] ClusterId = 8'h21;
+  localparam int Tags = 1 << TagW;
+
+  // Streams into the target
+  typedef enum int {
+    StreamOrdered,
+    StreamBulk,
+    StreamOwn
+  } stream_e;
+
+  // One entry of the local queue stream, in program order
+  typedef struct {
+    bit        own;
+    req_flit_t flit;
+    lmem_req_t req;
+  } local_item_t;
+
+  // Expected response of one tag
+  typedef struct {
+    bit        valid;
+    bit        capture;
+    rsp_flit_t flit;
+  } expect_t;
+
+  // Expected local response
+  typedef struct {
+    bit        capture;
+    lmem_rsp_t rsp;
+  } local_expect_t;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // Ports
+  node_cfg_t                           node_cfg;
+  logic        [     ShareW-1:0]       remote_share;
+  ecc_inject_t                         ecc_inject;
+  logic                                ecc_inject_taken;
+  logic                                init_done;
+  logic                                net_valid;
+  logic                                net_channel;
+  req_flit_t                           net_flit;
+  logic        [ReqChannels-1:0]       net_credit;
+  logic                                own_valid;
+  logic                                own_ready;
+  req_flit_t                           own_flit;
+  logic                                lmem_req_valid;
+  logic                                lmem_req_ready;
+  lmem_req_t                           lmem_req;
+  logic                                lmem_rsp_valid;
+  logic                                lmem_rsp_ready;
+  lmem_rsp_t                           lmem_rsp;
+  logic                                rsp_valid;
+  logic                                rsp_ready;
+  rsp_flit_t                           rsp_flit;
+  logic                                idle;
+  err_report_t                         err;
+
+  // Bank contents seen through the SRAM models, data bits only
+  int                                  peek_row;
+  logic        [      Banks-1:0][31:0] peek_data;
+
+  imd_target #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .node_id_i(SmW'(NodeId)),
+      .node_cfg_i(node_cfg),
+      .remote_share_i(remote_share),
+      .ecc_inject_i(ecc_inject),
+      .ecc_inject_taken_o(ecc_inject_taken),
+      .init_done_o(init_done),
+      .net_valid_i(net_valid),
+      .net_channel_i(net_channel),
+      .net_flit_i(net_flit),
+      .net_credit_o(net_credit),
+      .own_valid_i(own_valid),
+      .own_ready_o(own_ready),
+      .own_flit_i(own_flit),
+      .lmem_req_valid_i(lmem_req_valid),
+      .lmem_req_ready_o(lmem_req_ready),
+      .lmem_req_i(lmem_req),
+      .lmem_rsp_valid_o(lmem_rsp_valid),
+      .lmem_rsp_ready_i(lmem_rsp_ready),
+      .lmem_rsp_o(lmem_rsp),
+      .rsp_valid_o(rsp_valid),
+      .rsp_ready_i(rsp_ready),
+      .rsp_flit_o(rsp_flit),
+      .idle_o(idle),
+      .err_o(err)
+  );
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_peek
+    assign peek_data[bank] = dut.g_bank[bank].u_sram.memory[peek_row][31:0];
+  end
+
+  // Test bookkeeping
+  string         config_name;
+  string         test_name;
+  int            test_errors;
+  int            tests_passed;
+  int            tests_failed;
+  int            cycle;
+
+  // Stimulus queues and driver state
+  req_flit_t     ordered_q          [          $];
+  req_flit_t     bulk_q             [          $];
+  local_item_t   local_q            [          $];
+  int            credits            [ReqChannels];
+  int            net_gap_percent;
+  int            local_gap_percent;
+  int            rsp_ready_percent;
+  int            lmem_ready_percent;
+  bit            drivers_enabled;
+  bit            prefer_bulk;
+  local_item_t   local_item;
+  bit            local_busy;
+  bit            local_accepted;
+
+  // Expectations and captures
+  expect_t       expect_tag         [       Tags];
+  rsp_flit_t     captured           [       Tags];
+  int            next_tag;
+  int            outstanding;
+  local_expect_t local_expect       [          $];
+  lmem_rsp_t     local_captured     [          $];
+  status_e       ack_expect         [int];
+  int            acks_received      [int];
+  err_report_t   err_log            [          $];
+  int            flits_credited     [ReqChannels];
+  int            local_responses;
+  rsp_flit_t     held_rsp;
+  bit            rsp_was_stalled;
+  int            peek_words         [          $];
+  int            peek_checks;
+
+  // ---------------------------------------------------------------------------------------------
+  // Reporting
+
+  function automatic void fail(string message);
+    $display("  ERROR %s @%0d: %s", test_name, cycle, message);
+    test_errors++;
+  endfunction
+
+  task automatic begin_test(string name);
+    test_name   = name;
+    test_errors = 0;
+    local_captured.delete();
+    acks_received.delete();
+    $display("[%0d] %s: start", cycle, name);
+  endtask
+
+  task automatic end_test();
+    if (test_errors == 0) begin
+      $display("PASS target_%s %s", test_name, config_name);
+      tests_passed++;
+    end else begin
+      $display("FAIL target_%s %s: %0d errors", test_name, config_name, test_errors);
+      tests_failed++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Drivers and monitors, all driven on the falling edge and sampled just after it
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Network link: one flit per cycle against the channel credits
+  initial begin
+    net_valid = 1'b0;
+    net_channel = 1'b0;
+    net_flit = '0;
+    forever begin
+      @(negedge clk);
+      net_valid = 1'b0;
+      if (drivers_enabled && rst_n && $urandom_range(99) >= net_gap_percent) begin
+        bit ordered_ok;
+        bit bulk_ok;
+        ordered_ok = ordered_q.size() > 0 && credits[ChannelOrdered] > 0;
+        bulk_ok = bulk_q.size() > 0 && credits[ChannelBulk] > 0;
+        if (bulk_ok && (!ordered_ok || prefer_bulk)) begin
+          net_valid = 1'b1;
+          net_channel = 1'b1;
+          net_flit = bulk_q.pop_front();
+          credits[ChannelBulk]--;
+        end else if (ordered_ok) begin
+          net_valid = 1'b1;
+          net_channel = 1'b0;
+          net_flit = ordered_q.pop_front();
+          credits[ChannelOrdered]--;
+        end
+        prefer_bulk = !prefer_bulk;
+      end
+    end
+  end
+
+  // Credits come back one per freed ingress entry
+  initial begin
+    forever begin
+      @(negedge clk);
+      #0.1;
+      for (int channel = 0; channel < ReqChannels; channel++) begin
+        if (net_credit[channel]) begin
+          credits[channel]++;
+          flits_credited[channel]++;
+          if (credits[channel] > TargetQueueDepth) begin
+            fail($sformatf("channel %0d returned more credits than entries", channel));
+          end
+        end
+      end
+    end
+  end
+
+  // Local queue stream: local-port warps and own-rank flits, one at a time in order
+  initial begin
+    own_valid = 1'b0;
+    own_flit = '0;
+    lmem_req_valid = 1'b0;
+    lmem_req = '0;
+    local_busy = 1'b0;
+    local_accepted = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (local_busy && local_accepted) begin
+        local_busy = 1'b0;
+        own_valid = 1'b0;
+        lmem_req_valid = 1'b0;
+      end
+      if (!rst_n) begin
+        local_busy = 1'b0;
+        own_valid = 1'b0;
+        lmem_req_valid = 1'b0;
+      end
+      if (!local_busy && drivers_enabled && rst_n && local_q.size() > 0 && $urandom_range(
+              99
+          ) >= local_gap_percent) begin
+        local_item = local_q.pop_front();
+        local_busy = 1'b1;
+        if (local_item.own) begin
+          own_valid = 1'b1;
+          own_flit  = local_item.flit;
+        end else begin
+          lmem_req_valid = 1'b1;
+          lmem_req = local_item.req;
+        end
+      end
+      #0.1;
+      local_accepted = local_busy && (local_item.own ? own_ready : lmem_req_ready);
+      if ((own_ready || lmem_req_ready) && !init_done) begin
+        fail("a local port is ready before the sweep ends");
+      end
+    end
+  end
+
+  // Response network with random backpressure
+  initial begin
+    rsp_ready = 1'b0;
+    rsp_was_stalled = 1'b0;
+    forever begin
+      @(negedge clk);
+      rsp_ready = $urandom_range(99) < rsp_ready_percent;
+      #0.1;
+      if (rsp_was_stalled && rst_n && (!rsp_valid || rsp_flit != held_rsp)) begin
+        fail("response flit changed while stalled");
+      end
+      rsp_was_stalled = rsp_valid && !rsp_ready && rst_n;
+      held_rsp = rsp_flit;
+      if (rsp_valid && rsp_ready) begin
+        check_response(rsp_flit);
+        if (rsp_flit.kind == RspBulkAck && peek_words.size() != 0) begin
+          check_banks_now();
+        end
+      end
+    end
+  end
+
+  // Local port responses with random backpressure
+  initial begin
+    lmem_rsp_ready = 1'b0;
+    forever begin
+      @(negedge clk);
+      lmem_rsp_ready = $urandom_range(99) < lmem_ready_percent;
+      #0.1;
+      if (lmem_rsp_valid && lmem_rsp_ready) begin
+        check_local_response(lmem_rsp);
+      end
+    end
+  end
+
+  // Error reports and injection pulses
+  initial begin
+    forever begin
+      @(negedge clk);
+      #0.1;
+      if (err.valid) begin
+        err_log.push_back(err);
+      end
+      if (ecc_inject_taken) begin
+        ecc_inject.armed = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Response checks
+
+  function automatic int ack_key(int source, int copy);
+    return source * Copies + copy;
+  endfunction
+
+  function automatic void check_response(rsp_flit_t flit);
+    if (flit.kind == RspBulkAck) begin
+      int key;
+      key = ack_key(flit.dest, flit.copy);
+      if (!ack_expect.exists(key)) begin
+        fail($sformatf("unexpected bulk acknowledgment to SM %0d copy %0d", flit.dest, flit.copy));
+      end else begin
+        if (flit.status != ack_expect[key]) begin
+          fail($sformatf(
+               "bulk acknowledgment status %s, expected %s",
+               flit.status.name(),
+               ack_expect[key].name()
+               ));
+        end
+        ack_expect.delete(key);
+        acks_received[key] = acks_received.exists(key) ? acks_received[key] + 1 : 1;
+      end
+      if (int'(flit.source) != NodeId) begin
+        fail("bulk acknowledgment source is not the target");
+      end
+      return;
+    end
+    if (!expect_tag[flit.tag].valid) begin
+      fail($sformatf("response with unexpected tag %0d", flit.tag));
+      return;
+    end
+    begin
+      rsp_flit_t want;
+      want = expect_tag[flit.tag].flit;
+      if (flit.dest != want.dest || flit.source != want.source || flit.kind != want.kind
+          || flit.status != want.status || flit.epoch != want.epoch) begin
+        fail($sformatf(
+             "tag %0d header: got dest %0d source %0d kind %s status %s, expected %0d %0d %s %s",
+             flit.tag,
+             flit.dest,
+             flit.source,
+             flit.kind.name(),
+             flit.status.name(),
+             want.dest,
+             want.source,
+             want.kind.name(),
+             want.status.name()
+             ));
+      end
+      if (!expect_tag[flit.tag].capture) begin
+        if (flit.poison != want.poison) begin
+          fail($sformatf("tag %0d poison %b, expected %b", flit.tag, flit.poison, want.poison));
+        end
+        if (flit.data != want.data) begin
+          fail($sformatf("tag %0d data %h, expected %h", flit.tag, flit.data, want.data));
+        end
+      end
+    end
+    captured[flit.tag] = flit;
+    expect_tag[flit.tag].valid = 1'b0;
+    outstanding--;
+  endfunction
+
+  function automatic void check_local_response(lmem_rsp_t rsp);
+    local_expect_t want;
+    local_responses++;
+    if (local_expect.size() == 0) begin
+      fail("unexpected local response");
+      return;
+    end
+    want = local_expect.pop_front();
+    local_captured.push_back(rsp);
+    if (want.capture) begin
+      return;
+    end
+    if (rsp != want.rsp) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (rsp.data[lane] != want.rsp.data[lane] || rsp.poison[lane] != want.rsp.poison[lane]
+            || rsp.range_err[lane] != want.rsp.range_err[lane]) begin
+          fail($sformatf(
+               "local lane %0d: data %h poison %b range %b, expected %h %b %b",
+               lane,
+               rsp.data[lane],
+               rsp.poison[lane],
+               rsp.range_err[lane],
+               want.rsp.data[lane],
+               want.rsp.poison[lane],
+               want.rsp.range_err[lane]
+               ));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // Every word of a finished copy must already be in its bank when the acknowledgment leaves
+  task automatic check_banks_now();
+    foreach (peek_words[index]) begin
+      int word;
+      word = peek_words[index];
+      peek_row = word / Banks;
+      #0.01;
+      if (peek_data[word%Banks] != memory[word]) begin
+        fail($sformatf(
+             "word %0d holds %h when the acknowledgment leaves, expected %h",
+             word,
+             peek_data[word%Banks],
+             memory[word]
+             ));
+      end
+    end
+    peek_checks++;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Request builders with expected results from the reference model
+
+  task automatic take_tag(output int tag);
+    while (expect_tag[next_tag].valid) begin
+      @(negedge clk);
+    end
+    tag = next_tag;
+    next_tag = (next_tag + 1) % Tags;
+  endtask
+
+  function automatic req_flit_t new_flit(req_op_e op, int source, int sector, int tag);
+    req_flit_t flit;
+    flit = '0;
+    flit.dest = MaxSms'(1) << NodeId;
+    flit.source = SmW'(source);
+    flit.cluster = ClusterId;
+    flit.op = op;
+    flit.sector = SectorW'(sector);
+    flit.tag = TagW'(tag);
+    flit.epoch = 1'($urandom_range(1));
+    return flit;
+  endfunction
+
+  function automatic status_e flit_status(req_flit_t flit);
+    if (!node_cfg.live || flit.cluster != node_cfg.cluster) begin
+      return StExited;
+    end
+    if (int'(flit.sector) >= Sectors) begin
+      return StRange;
+    end
+    if (flit.op inside {ReqTxbarExpect, ReqTxbarArrive, ReqTxbarWait}) begin
+      return StUnsupported;
+    end
+    if (flit.op == ReqAtomic && amo_is_fp(flit.amo) && (!Cfg.fpamo || flit.wide)) begin
+      return StUnsupported;
+    end
+    // Barrier updates are not built; the data of such a store is still written
+    if (flit.txbar_en) begin
+      return StUnsupported;
+    end
+    return StOk;
+  endfunction
+
+  function automatic rsp_flit_t expected_header(req_flit_t flit, status_e status);
+    rsp_flit_t want;
+    want = '0;
+    want.dest = flit.source;
+    want.source = SmW'(NodeId);
+    want.kind = (flit.op inside {ReqLoad, ReqAtomic, ReqTxbarWait}) ? RspData : RspAck;
+    want.status = status;
+    want.tag = flit.tag;
+    want.epoch = flit.epoch;
+    want.copy = flit.copy;
+    return want;
+  endfunction
+
+  task automatic post(stream_e stream, req_flit_t flit, rsp_flit_t want, bit capture);
+    expect_tag[flit.tag].valid = 1'b1;
+    expect_tag[flit.tag].capture = capture;
+    expect_tag[flit.tag].flit = want;
+    outstanding++;
+    if (stream == StreamOrdered) begin
+      ordered_q.push_back(flit);
+    end else begin
+      local_item_t item;
+      item.own  = 1'b1;
+      item.flit = flit;
+      item.req  = '0;
+      local_q.push_back(item);
+    end
+  endtask
+
+  // Apply a flit to the model and return its expected response
+  function automatic rsp_flit_t model_flit(req_flit_t flit);
+    rsp_flit_t want;
+    status_e   status;
+    status = flit_status(flit);
+    want   = expected_header(flit, status);
+    if (status inside {StExited, StRange} || (status == StUnsupported && !flit.txbar_en)) begin
+      return want;
+    end
+    case (flit.op)
+      ReqLoad: begin
+        for (int word = 0; word < FlitWords; word++) begin
+          bit [3:0] byte_en;
+          byte_en = flit.byte_en[4*word+:4];
+          if (byte_en != '0) begin
+            bit [31:0] data;
+            bit        poison;
+            read_word(int'(flit.sector) * FlitWords + word, data, poison);
+            for (int index = 0; index < 4; index++) begin
+              want.data[32*word+8*index+:8] = byte_en[index] ? data[8*index+:8] : 8'h0;
+            end
+            want.poison[word] = poison;
+          end
+        end
+      end
+      ReqStore, ReqBulk: begin
+        for (int word = 0; word < FlitWords; word++) begin
+          bit poison;
+          write_word(int'(flit.sector) * FlitWords + word, flit.byte_en[4*word+:4],
+                     flit.data[32*word+:32], poison);
+          want.poison[word] = poison;
+        end
+      end
+      ReqAtomic: begin
+        bit half;
+        half = |flit.byte_en[31:16];
+        for (int word = 0; word < FlitWords; word += (flit.wide ? 2 : 1)) begin
+          bit        used;
+          bit [63:0] operand;
+          bit [63:0] swap;
+          bit [63:0] old;
+          bit        poison;
+          used = flit.wide ? |flit.byte_en[4*word+:8] : |flit.byte_en[4*word+:4];
+          if (flit.amo == AmoCas && (word / 4) != int'(half)) begin
+            used = 1'b0;
+          end
+          if (used) begin
+            if (flit.amo == AmoCas) begin
+              operand = flit.data[32*(word%4)+:64];
+              swap = flit.data[128+32*(word%4)+:64];
+            end else begin
+              operand = flit.data[32*word+:64];
+              swap = '0;
+            end
+            if (!flit.wide) begin
+              operand[63:32] = '0;
+              swap[63:32] = '0;
+            end
+            atomic_lane(int'(flit.sector) * FlitWords + word, flit.amo, flit.wide, operand, swap,
+                        old, poison);
+            want.data[32*word+:32] = old[31:0];
+            want.poison[word] = poison;
+            if (flit.wide) begin
+              want.data[32*word+32+:32] = old[63:32];
+              want.poison[word+1] = poison;
+            end
+          end
+        end
+      end
+      default: begin
+      end
+    endcase
+    return want;
+  endfunction
+
+  task automatic send_flit(stream_e stream, req_flit_t flit, bit capture = 1'b0);
+    post(stream, flit, model_flit(flit), capture);
+  endtask
+
+  task automatic load(stream_e stream, int source, int sector, bit [31:0] byte_en,
+                      bit capture = 1'b0);
+    req_flit_t flit;
+    int        tag;
+    take_tag(tag);
+    flit = new_flit(ReqLoad, source, sector, tag);
+    flit.byte_en = byte_en;
+    send_flit(stream, flit, capture);
+  endtask
+
+  task automatic store(stream_e stream, int source, int sector, bit [31:0] byte_en,
+                       bit [FlitBits-1:0] data);
+    req_flit_t flit;
+    int        tag;
+    take_tag(tag);
+    flit = new_flit(ReqStore, source, sector, tag);
+    flit.byte_en = byte_en;
+    flit.data = data;
+    send_flit(stream, flit);
+  endtask
+
+  // Atomic lanes on the words of word_mask (even words only when wide)
+  task automatic atomic(stream_e stream, int source, int sector, amo_e amo, bit wide,
+                        bit [7:0] word_mask, bit [FlitBits-1:0] data, bit capture = 1'b0,
+                        output int tag);
+    req_flit_t flit;
+    take_tag(tag);
+    flit = new_flit(ReqAtomic, source, sector, tag);
+    flit.amo = amo;
+    flit.wide = wide;
+    flit.data = data;
+    for (int word = 0; word < FlitWords; word++) begin
+      if (word_mask[word]) begin
+        flit.byte_en[4*word+:4] = 4'hf;
+        if (wide) begin
+          flit.byte_en[4*word+4+:4] = 4'hf;
+        end
+      end
+    end
+    send_flit(stream, flit, capture);
+  endtask
+
+  task automatic bulk(int source, int copy, int sector, bit [31:0] byte_en, bit [FlitBits-1:0] data,
+                      bit last, bit foreign = 1'b0);
+    req_flit_t flit;
+    rsp_flit_t want;
+    int        key;
+    flit = new_flit(ReqBulk, source, sector, 0);
+    flit.cluster = ClusterId + ClusterIdW'(foreign);
+    flit.copy = CopyW'(copy);
+    flit.copy_last = last;
+    flit.byte_en = byte_en;
+    flit.data = data;
+    want = model_flit(flit);
+    key = ack_key(source, copy);
+    if (want.status != StOk && !ack_expect.exists(key)) begin
+      ack_expect[key] = want.status;
+    end
+    if (last && !ack_expect.exists(key)) begin
+      ack_expect[key] = StOk;
+    end
+    bulk_q.push_back(flit);
+  endtask
+
+  // A copy id of the source with no acknowledgment outstanding
+  task automatic free_copy(int source, output int copy);
+    copy = $urandom_range(Copies - 1);
+    while (ack_expect.exists(
+        ack_key(source, copy)
+    )) begin
+      copy = (copy + 1) % Copies;
+      @(negedge clk);
+    end
+  endtask
+
+  // Local warp with expected data from the model, lanes applied in lane order
+  task automatic local_warp(bit write, bit [Lanes-1:0] active,
+                            bit [Lanes-1:0][WordOffsetW-1:0] words, bit [Lanes-1:0][3:0] byte_en,
+                            bit [Lanes-1:0][31:0] data, bit capture = 1'b0);
+    local_item_t   item;
+    local_expect_t want;
+    item.own = 1'b0;
+    item.flit = '0;
+    item.req = '0;
+    item.req.write = write;
+    item.req.active = active;
+    item.req.word = words;
+    item.req.byte_en = byte_en;
+    item.req.data = data;
+    want.capture = capture;
+    want.rsp = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (active[lane]) begin
+        if (int'(words[lane]) >= Words) begin
+          want.rsp.range_err[lane] = 1'b1;
+        end else if (write) begin
+          bit poison;
+          write_word(int'(words[lane]), byte_en[lane], data[lane], poison);
+          want.rsp.poison[lane] = poison;
+        end else begin
+          bit [31:0] value;
+          bit        poison;
+          read_word(int'(words[lane]), value, poison);
+          want.rsp.data[lane]   = value;
+          want.rsp.poison[lane] = poison;
+        end
+      end
+    end
+    local_expect.push_back(want);
+    local_q.push_back(item);
+  endtask
+
+  // Read back words through the local port and compare with the model
+  task automatic local_check_words(int first_word, int count);
+    for (int base = 0; base < count; base += Lanes) begin
+      bit [Lanes-1:0][WordOffsetW-1:0] words;
+      bit [Lanes-1:0]                  active;
+      active = '0;
+      words  = '0;
+      for (int lane = 0; lane < Lanes && base + lane < count; lane++) begin
+        active[lane] = 1'b1;
+        words[lane]  = WordOffsetW'(first_word + base + lane);
+      end
+      local_warp(1'b0, active, words, '0, '0);
+    end
+  endtask
+
+  // Wait until every expectation is met
+  task automatic drain(int limit = 20000);
+    int waited;
+    waited = 0;
+    while ((outstanding != 0 || local_expect.size() != 0 || ack_expect.size() != 0
+            || ordered_q.size() != 0 || bulk_q.size() != 0 || local_q.size() != 0 || local_busy
+            || !idle) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= limit) begin
+      fail($sformatf(
+           "drain timed out: %0d flits, %0d local, %0d acks outstanding, idle %b",
+           outstanding,
+           local_expect.size(),
+           ack_expect.size(),
+           idle
+           ));
+      clear_expectations();
+    end
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic clear_expectations();
+    for (int tag = 0; tag < Tags; tag++) begin
+      expect_tag[tag].valid = 1'b0;
+    end
+    outstanding = 0;
+    local_expect.delete();
+    ack_expect.delete();
+    ordered_q.delete();
+    bulk_q.delete();
+    local_q.delete();
+  endtask
+
+  // Find one reported error; remove every report that matches
+  function automatic int count_errors(err_kind_e kind, int offset = -1);
+    int found;
+    found = 0;
+    foreach (err_log[index]) begin
+      if (err_log[index].kind == kind && (offset < 0 || int'(err_log[index].offset) == offset)) begin
+        found++;
+      end
+    end
+    return found;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Reset and sweep
+
+  task automatic reset_target(int cycles_low = 5);
+    rst_n = 1'b0;
+    drivers_enabled = 1'b0;
+    repeat (cycles_low) @(negedge clk);
+    clear_expectations();
+    credits[ChannelOrdered] = TargetQueueDepth;
+    credits[ChannelBulk] = TargetQueueDepth;
+    ecc_inject = '0;
+    imd_target_ref_pkg::clear(Words);
+    err_log.delete();
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_sweep();
+    int waited;
+    waited = 0;
+    while (!init_done && waited < Rows + 10) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!init_done) begin
+      fail("sweep did not finish");
+    end
+  endtask
+
+  // Random stimulus
+  function automatic bit [FlitBits-1:0] random_data();
+    bit [FlitBits-1:0] data;
+    for (int word = 0; word < FlitWords; word++) begin
+      data[32*word+:32] = $urandom();
+    end
+    return data;
+  endfunction
+
+  function automatic bit [3:0] random_byte_en(int full_percent);
+    int pick;
+    if ($urandom_range(99) < full_percent) begin
+      return 4'hf;
+    end
+    pick = $urandom_range(5);
+    case (pick)
+      0: return 4'b0001;
+      1: return 4'b0010;
+      2: return 4'b0100;
+      3: return 4'b1000;
+      4: return 4'b0011;
+      default: return 4'b1100;
+    endcase
+  endfunction
+
+  function automatic int remote_source();
+    int source;
+    do begin
+      source = $urandom_range(MaxSms - 1);
+    end while (source == int'(NodeId));
+    return source;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Tests
+
+  `include "imd_target_tests.svh"
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    // The floating-point stage checks assume inputs produced by the stage before, which holds
+    // only once the pipeline registers have been loaded twice after time zero
+    $assertoff;
+    repeat (4) @(negedge clk);
+    $asserton;
+    config_name = $sformatf("banks%0d_kib%0d", Banks, Cfg.smem_kib);
+    if (!Cfg.ecc) begin
+      config_name = {config_name, "_noecc"};
+    end
+    if (!Cfg.fpamo) begin
+      config_name = {config_name, "_nofp"};
+    end
+    $display("target testbench: %s, seed %0d", config_name, seed);
+    cycle = 0;
+    tests_passed = 0;
+    tests_failed = 0;
+    node_cfg = '0;
+    node_cfg.live = 1'b1;
+    node_cfg.cluster = ClusterId;
+    node_cfg.size = 5'd4;
+    remote_share = 5'd4;
+    ecc_inject = '0;
+    net_gap_percent = 0;
+    local_gap_percent = 0;
+    rsp_ready_percent = 100;
+    lmem_ready_percent = 100;
+    next_tag = 0;
+    run_all_tests();
+    $display("target testbench: %0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0) begin
+      $fatal(1, "target testbench failed");
+    end
+    $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    int limit;
+    if (!$value$plusargs("cycle_limit=%d", limit)) begin
+      limit = 2_000_000;
+    end
+    wait (cycle >= limit);
+    $display("FAIL target %s: cycle limit reached in %s", config_name, test_name);
+    $fatal(1, "cycle limit");
+  end
+
+endmodule

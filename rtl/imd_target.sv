@@ -1,0 +1,880 @@
+// Target agent
+
+module imd_target
+  import imd_pkg::*;
+  import imd_target_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault,
+    parameter type req_flit_t = imd_pkg::req_flit_t,
+    parameter type rsp_flit_t = imd_pkg::rsp_flit_t,
+    parameter type lmem_req_t = imd_pkg::lmem_req_t,
+    parameter type lmem_rsp_t = imd_pkg::lmem_rsp_t
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic        [        SmW-1:0] node_id_i,
+    input  node_cfg_t                     node_cfg_i,
+    input  logic        [     ShareW-1:0] remote_share_i,
+    input  ecc_inject_t                   ecc_inject_i,
+    output logic                          ecc_inject_taken_o,
+    output logic                          init_done_o,
+    // Request network ingress
+    input  logic                          net_valid_i,
+    input  logic                          net_channel_i,
+    input  req_flit_t                     net_flit_i,
+    output logic        [ReqChannels-1:0] net_credit_o,
+    // Own-rank flits into the local queue
+    input  logic                          own_valid_i,
+    output logic                          own_ready_o,
+    input  req_flit_t                     own_flit_i,
+    // Local port
+    input  logic                          lmem_req_valid_i,
+    output logic                          lmem_req_ready_o,
+    input  lmem_req_t                     lmem_req_i,
+    output logic                          lmem_rsp_valid_o,
+    input  logic                          lmem_rsp_ready_i,
+    output lmem_rsp_t                     lmem_rsp_o,
+    // Responses toward the response router
+    output logic                          rsp_valid_o,
+    input  logic                          rsp_ready_i,
+    output rsp_flit_t                     rsp_flit_o,
+    output logic                          idle_o,
+    output err_report_t                   err_o
+);
+
+  localparam int unsigned Banks = Cfg.banks;
+  localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned GroupW = BankW - FlitPosW;
+  localparam int unsigned RowW = WordOffsetW - BankW;
+  localparam int unsigned Rows = bank_rows(Cfg);
+  localparam int unsigned RowAddrW = $clog2(Rows);
+  localparam int unsigned CodeW = bank_word_bits(Cfg);
+  localparam int unsigned Sources = 5;
+  localparam int unsigned RspSources = 3;
+  localparam int unsigned PayloadW = ($bits(
+      lmem_req_t
+  ) > $bits(
+      req_flit_t
+  )) ? $bits(
+      lmem_req_t
+  ) : $bits(
+      req_flit_t
+  );
+  localparam int unsigned QueueCountW = $clog2(TargetQueueDepth + 1);
+  localparam int unsigned OrderedQueue = int'(SrcOrdered);
+  localparam int unsigned BulkQueue = int'(SrcBulk);
+  localparam int unsigned OwnQueue = int'(SrcOwn);
+  localparam int unsigned LocalLanes = int'(SrcLocal);
+  localparam int unsigned Scrub = int'(SrcScrub);
+
+  typedef logic [Banks-1:0] banks_t;
+
+  // Local queue entry: a local-port warp or an own-rank flit
+  typedef struct packed {
+    local_kind_e         kind;
+    logic [PayloadW-1:0] payload;
+  } local_entry_t;
+
+  // Initialization sweep
+  logic                                                                init_done;
+  logic         [            RowAddrW-1:0]                             sweep_row;
+  logic         [               CodeW-1:0]                             zero_code;
+
+  // Ingress queues
+  logic         [         ReqChannels-1:0]                             channel_push;
+  logic         [         ReqChannels-1:0]                             channel_ready;
+  logic         [         ReqChannels-1:0]                             channel_valid;
+  logic         [         ReqChannels-1:0]                             channel_pop;
+  req_flit_t    [         ReqChannels-1:0]                             channel_flit;
+  logic         [         ReqChannels-1:0][QueueCountW-1:0]            channel_count;
+  logic         [         ReqChannels-1:0][QueueCountW-1:0]            credit_outstanding;
+
+  // Local queue
+  local_entry_t                                                        local_push_entry;
+  logic                                                                local_push;
+  logic                                                                local_push_ready;
+  logic                                                                local_valid;
+  local_entry_t                                                        local_head;
+  logic                                                                local_pop;
+  logic         [$clog2(LocalDepth+1)-1:0]                             local_count;
+  logic                                                                local_free;
+  logic                                                                own_queue_valid;
+  logic                                                                warp_load;
+
+  // Flit heads: ordered, bulk, own
+  logic         [          RspSources-1:0]                             flit_queue_valid;
+  req_flit_t    [          RspSources-1:0]                             flit_queue_flit;
+  logic         [          RspSources-1:0]                             flit_pop;
+  logic         [          RspSources-1:0]                             flit_slot_ready;
+  logic         [          RspSources-1:0][      SlotW-1:0]            flit_slot_index;
+  logic         [          RspSources-1:0]                             flit_slot_alloc;
+  rsp_head_t    [          RspSources-1:0]                             flit_slot_head;
+  banks_t       [          RspSources-1:0]                             flit_banks;
+  banks_t       [          RspSources-1:0]                             flit_pair_banks;
+  logic         [          RspSources-1:0]                             flit_write;
+  logic         [          RspSources-1:0][       RowW-1:0]            flit_row;
+  logic         [          RspSources-1:0][      Banks-1:0][CodeW-1:0] flit_code;
+  banks_t       [          RspSources-1:0]                             flit_grant;
+  logic         [          RspSources-1:0]                             flit_op_valid;
+  aop_t         [          RspSources-1:0]                             flit_op;
+  logic         [          RspSources-1:0]                             flit_op_done;
+  logic         [          RspSources-1:0]                             flit_read_valid;
+  logic         [          RspSources-1:0][  FlitWords-1:0]            flit_read_words;
+  logic         [          RspSources-1:0][     GroupW-1:0]            flit_group;
+  logic         [          RspSources-1:0][      SlotW-1:0]            flit_slot;
+  logic         [          RspSources-1:0][        SmW-1:0]            flit_source;
+  logic         [          RspSources-1:0]                             flit_retire;
+  bulk_retire_t [          RspSources-1:0]                             flit_bulk;
+  err_event_t   [          RspSources-1:0]                             flit_reject;
+  logic         [          RspSources-1:0]                             flit_busy;
+  logic         [          RspSources-1:0]                             flit_demand;
+
+  // Local warp head
+  logic         [               Lanes-1:0]                             warp_range;
+  logic         [               Lanes-1:0]                             warp_wait;
+  banks_t                                                              warp_banks;
+  logic         [               Banks-1:0][       RowW-1:0]            warp_rows;
+  logic                                                                warp_write;
+  logic         [               Banks-1:0][      CodeW-1:0]            warp_code;
+  banks_t                                                              warp_grant;
+  logic                                                                warp_op_valid;
+  aop_t                                                                warp_op;
+  logic                                                                warp_op_grant;
+  logic         [               Lanes-1:0]                             warp_read_lanes;
+  logic         [               Lanes-1:0][      BankW-1:0]            warp_lane_banks;
+  logic         [               SlotW-1:0]                             warp_slot;
+  logic                                                                warp_retire;
+  err_event_t                                                          warp_reject;
+  logic                                                                warp_busy;
+  logic                                                                lrsp_ready;
+  logic         [               SlotW-1:0]                             lrsp_slot;
+  logic                                                                lrsp_empty;
+
+  // Response slots and acknowledgments
+  logic         [          RspSources-1:0]                             source_rsp_valid;
+  logic         [          RspSources-1:0]                             source_rsp_pop;
+  rsp_flit_t    [          RspSources-1:0]                             source_rsp_flit;
+  logic         [          RspSources-1:0]                             source_empty;
+  logic         [          RspSources-1:0]                             rsp_pick;
+  logic         [          RspSources-1:0]                             rsp_turn;
+  logic         [          RspSources-1:0]                             rsp_held;
+  logic                                                                rsp_stalled;
+  logic         [                     1:0]                             rsp_last;
+
+  // Scrubs
+  logic                                                                scrub_push;
+  logic         [         WordOffsetW-1:0]                             scrub_push_word;
+  logic                                                                scrub_push_ready;
+  logic                                                                scrub_valid;
+  logic         [         WordOffsetW-1:0]                             scrub_word;
+  logic         [$clog2(ScrubDepth+1)-1:0]                             scrub_count;
+  aop_t                                                                scrub_op;
+
+  // Arbitration and the atomic pipeline
+  logic         [             Sources-1:0]                             op_valid;
+  aop_t         [             Sources-1:0]                             op_offer;
+  logic         [             Sources-1:0]                             op_grant;
+  logic                                                                op_enter;
+  aop_t                                                                op_entering;
+  banks_t                                                              op_read_banks;
+  banks_t       [                     2:0]                             plain_banks;
+  banks_t       [                     2:0]                             plain_pair_banks;
+  logic         [               Banks-1:0][       RowW-1:0]            local_rows;
+  banks_t       [                     2:0]                             plain_grant;
+  banks_t                                                              wb_banks;
+  logic                                                                local_write;
+  logic         [               Banks-1:0][      CodeW-1:0]            local_code;
+  astage_t                                                             correct_stage;
+  astage_t                                                             execute_stage;
+  logic                                                                wb_valid;
+  logic         [               PairW-1:0]                             wb_pair;
+  logic         [                     1:0]                             wb_words;
+  logic         [                     1:0][      CodeW-1:0]            wb_code;
+  logic                                                                done_valid;
+  adone_t                                                              done;
+  err_event_t                                                          atomic_event;
+  logic                                                                atomic_idle;
+
+  // Banks
+  logic         [               Banks-1:0]                             bank_req;
+  logic         [               Banks-1:0]                             bank_write;
+  logic         [               Banks-1:0][       RowW-1:0]            bank_row;
+  logic         [               Banks-1:0][      CodeW-1:0]            bank_wdata;
+  logic         [               Banks-1:0][      CodeW-1:0]            bank_rdata;
+  logic         [               Banks-1:0]                             inject_bank;
+  logic                                                                inject;
+  logic         [               Banks-1:0]                             plain_read;
+  logic         [               Banks-1:0]                             plain_read_q;
+  logic         [               Banks-1:0][       RowW-1:0]            read_row_q;
+  logic         [               Banks-1:0][        SmW-1:0]            read_sm;
+  logic         [               Banks-1:0][        SmW-1:0]            read_sm_q;
+  logic         [               Banks-1:0][           31:0]            bank_data;
+  logic         [               Banks-1:0]                             bank_corrected;
+  logic         [               Banks-1:0]                             bank_uncorrectable;
+  logic         [               Banks-1:0][           31:0]            bank_clean;
+
+  // Errors
+  err_event_t                                                          read_uncorrectable_event;
+  err_event_t                                                          read_corrected_event;
+  err_event_t                                                          chosen_event;
+
+  // Sweep every row of every bank to zero with good check bits
+  if (Cfg.ecc) begin : g_zero_ecc
+    logic [EccWordW-1:0] code;
+    imd_secded_enc u_zero (
+        .data_i('0),
+        .code_o(code)
+    );
+    assign zero_code = CodeW'(code);
+  end else begin : g_zero_plain
+    assign zero_code = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+      sweep_row <= '0;
+    end else if (!init_done) begin
+      if (sweep_row == RowAddrW'(Rows - 1)) begin
+        init_done <= 1'b1;
+      end else begin
+        sweep_row <= sweep_row + 1'b1;
+      end
+    end
+  end
+
+  assign init_done_o = init_done;
+
+  // Channel queues; the router holds the credits, so a push always has room
+  for (genvar channel = 0; channel < ReqChannels; channel++) begin : g_channel
+    assign channel_push[channel] = net_valid_i && (int'(net_channel_i) == channel);
+
+    imd_fifo #(
+        .entry_t(req_flit_t),
+        .Depth  (TargetQueueDepth)
+    ) u_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid_i(channel_push[channel]),
+        .push_ready_o(channel_ready[channel]),
+        .push_data_i(net_flit_i),
+        .pop_valid_o(channel_valid[channel]),
+        .pop_ready_i(channel_pop[channel]),
+        .pop_data_o(channel_flit[channel]),
+        .count_o(channel_count[channel])
+    );
+
+    // Return a credit for every entry that leaves
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        net_credit_o[channel]       <= 1'b0;
+        credit_outstanding[channel] <= '0;
+      end else begin
+        net_credit_o[channel] <= channel_pop[channel];
+        credit_outstanding[channel] <= credit_outstanding[channel]
+                                       + QueueCountW'(channel_push[channel])
+                                       - QueueCountW'(net_credit_o[channel]);
+      end
+    end
+  end
+
+  // Local queue in acceptance order; the local port goes first when both offer
+  assign lmem_req_ready_o = init_done && local_push_ready;
+  assign own_ready_o = init_done && local_push_ready && !lmem_req_valid_i;
+  assign local_push = (lmem_req_valid_i && lmem_req_ready_o) || (own_valid_i && own_ready_o);
+
+  always_comb begin
+    local_push_entry = '0;
+    if (lmem_req_valid_i) begin
+      local_push_entry.kind    = LocalWarp;
+      local_push_entry.payload = PayloadW'(lmem_req_i);
+    end else begin
+      local_push_entry.kind    = LocalFlit;
+      local_push_entry.payload = PayloadW'(own_flit_i);
+    end
+  end
+
+  imd_fifo #(
+      .entry_t(local_entry_t),
+      .Depth  (LocalDepth)
+  ) u_local_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid_i(local_push),
+      .push_ready_o(local_push_ready),
+      .push_data_i(local_push_entry),
+      .pop_valid_o(local_valid),
+      .pop_ready_i(local_pop),
+      .pop_data_o(local_head),
+      .count_o(local_count)
+  );
+
+  // One local entry is served at a time, in order
+  assign local_free = (!flit_busy[OwnQueue] || flit_retire[OwnQueue]) && (!warp_busy || warp_retire);
+  assign own_queue_valid = init_done && local_valid && local_head.kind == LocalFlit && local_free;
+  assign warp_load = init_done && local_valid && local_head.kind == LocalWarp && local_free
+                     && lrsp_ready;
+  assign local_pop = flit_pop[OwnQueue] || warp_load;
+
+  // Flit heads
+  assign flit_queue_valid[OrderedQueue] = init_done && channel_valid[ChannelOrdered];
+  assign flit_queue_valid[BulkQueue] = init_done && channel_valid[ChannelBulk];
+  assign flit_queue_valid[OwnQueue] = own_queue_valid;
+  assign flit_queue_flit[OrderedQueue] = channel_flit[ChannelOrdered];
+  assign flit_queue_flit[BulkQueue] = channel_flit[ChannelBulk];
+  assign flit_queue_flit[OwnQueue] = req_flit_t'(local_head.payload[$bits(req_flit_t)-1:0]);
+  assign channel_pop[ChannelOrdered] = flit_pop[OrderedQueue];
+  assign channel_pop[ChannelBulk] = flit_pop[BulkQueue];
+
+  for (genvar source = 0; source < RspSources; source++) begin : g_flit
+    imd_target_flit #(
+        .Cfg(Cfg),
+        .req_flit_t(req_flit_t),
+        .aop_t(aop_t),
+        .Source(src_e'(source))
+    ) u_head (
+        .clk(clk),
+        .rst_n(rst_n),
+        .live_i(node_cfg_i.live),
+        .cluster_i(node_cfg_i.cluster),
+        .queue_valid_i(flit_queue_valid[source]),
+        .queue_flit_i(flit_queue_flit[source]),
+        .queue_pop_o(flit_pop[source]),
+        .slot_ready_i(flit_slot_ready[source]),
+        .slot_index_i(flit_slot_index[source]),
+        .slot_alloc_o(flit_slot_alloc[source]),
+        .slot_head_o(flit_slot_head[source]),
+        .plain_banks_o(flit_banks[source]),
+        .pair_banks_o(flit_pair_banks[source]),
+        .plain_write_o(flit_write[source]),
+        .row_o(flit_row[source]),
+        .write_code_o(flit_code[source]),
+        .plain_grant_i(flit_grant[source]),
+        .op_valid_o(flit_op_valid[source]),
+        .op_o(flit_op[source]),
+        .op_grant_i(op_grant[source]),
+        .op_done_i(flit_op_done[source]),
+        .correct_stage_i(correct_stage),
+        .execute_stage_i(execute_stage),
+        .read_valid_o(flit_read_valid[source]),
+        .read_words_o(flit_read_words[source]),
+        .group_o(flit_group[source]),
+        .slot_o(flit_slot[source]),
+        .source_o(flit_source[source]),
+        .retire_o(flit_retire[source]),
+        .bulk_o(flit_bulk[source]),
+        .reject_o(flit_reject[source]),
+        .busy_o(flit_busy[source]),
+        .demand_o(flit_demand[source])
+    );
+
+    assign flit_op_done[source] = done_valid && int'(done.source) == source;
+  end
+
+  // Response slots for ordered and own-rank flits
+  for (genvar source = 0; source < RspSources; source++) begin : g_rsp
+    if (source == BulkQueue) begin : g_acks
+      imd_target_bulk #(
+          .rsp_flit_t(rsp_flit_t)
+      ) u_bulk (
+          .clk(clk),
+          .rst_n(rst_n),
+          .node_id_i(node_id_i),
+          .ready_o(flit_slot_ready[source]),
+          .reserve_i(flit_slot_alloc[source]),
+          .retire_i(flit_retire[source]),
+          .retire_info_i(flit_bulk[source]),
+          .rsp_valid_o(source_rsp_valid[source]),
+          .rsp_pop_i(source_rsp_pop[source]),
+          .rsp_flit_o(source_rsp_flit[source]),
+          .empty_o(source_empty[source])
+      );
+      assign flit_slot_index[source] = '0;
+    end else begin : g_slots
+      imd_target_rsp #(
+          .Cfg(Cfg),
+          .rsp_flit_t(rsp_flit_t),
+          .adone_t(adone_t),
+          .Source(src_e'(source))
+      ) u_slots (
+          .clk(clk),
+          .rst_n(rst_n),
+          .node_id_i(node_id_i),
+          .ready_o(flit_slot_ready[source]),
+          .alloc_slot_o(flit_slot_index[source]),
+          .alloc_i(flit_slot_alloc[source]),
+          .alloc_head_i(flit_slot_head[source]),
+          .retire_i(flit_retire[source]),
+          .retire_slot_i(flit_slot[source]),
+          .read_valid_i(flit_read_valid[source]),
+          .read_words_i(flit_read_words[source]),
+          .read_group_i(flit_group[source]),
+          .read_slot_i(flit_slot[source]),
+          .bank_data_i(bank_clean),
+          .bank_poison_i(bank_uncorrectable),
+          .done_valid_i(done_valid),
+          .done_i(done),
+          .rsp_valid_o(source_rsp_valid[source]),
+          .rsp_pop_i(source_rsp_pop[source]),
+          .rsp_flit_o(source_rsp_flit[source]),
+          .empty_o(source_empty[source])
+      );
+    end
+  end
+
+  // Local warp head and its responses
+  imd_target_warp #(
+      .Cfg(Cfg),
+      .lmem_req_t(lmem_req_t),
+      .aop_t(aop_t)
+  ) u_warp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .node_id_i(node_id_i),
+      .load_i(warp_load),
+      .req_i(lmem_req_t'(local_head.payload[$bits(lmem_req_t)-1:0])),
+      .slot_index_i(lrsp_slot),
+      .load_range_o(warp_range),
+      .load_wait_o(warp_wait),
+      .plain_banks_o(warp_banks),
+      .rows_o(warp_rows),
+      .plain_write_o(warp_write),
+      .write_code_o(warp_code),
+      .plain_grant_i(warp_grant),
+      .op_valid_o(warp_op_valid),
+      .op_o(warp_op),
+      .op_grant_i(warp_op_grant),
+      .correct_stage_i(correct_stage),
+      .execute_stage_i(execute_stage),
+      .read_lanes_o(warp_read_lanes),
+      .lane_banks_o(warp_lane_banks),
+      .slot_o(warp_slot),
+      .retire_o(warp_retire),
+      .reject_o(warp_reject),
+      .busy_o(warp_busy)
+  );
+
+  imd_target_lrsp #(
+      .Cfg(Cfg),
+      .lmem_rsp_t(lmem_rsp_t),
+      .adone_t(adone_t)
+  ) u_lrsp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready_o(lrsp_ready),
+      .alloc_slot_o(lrsp_slot),
+      .alloc_i(warp_load),
+      .alloc_range_i(warp_range),
+      .alloc_wait_i(warp_wait),
+      .retire_i(warp_retire),
+      .retire_slot_i(warp_slot),
+      .read_lanes_i(warp_read_lanes),
+      .lane_banks_i(warp_lane_banks),
+      .read_slot_i(warp_slot),
+      .bank_data_i(bank_clean),
+      .bank_poison_i(bank_uncorrectable),
+      .done_valid_i(done_valid),
+      .done_i(done),
+      .rsp_valid_o(lmem_rsp_valid_o),
+      .rsp_ready_i(lmem_rsp_ready_i),
+      .rsp_o(lmem_rsp_o),
+      .empty_o(lrsp_empty)
+  );
+
+  // Scrub queue; a full queue drops the scrub, and the word is corrected again on its next read
+  imd_fifo #(
+      .entry_t(logic [WordOffsetW-1:0]),
+      .Depth  (ScrubDepth)
+  ) u_scrubs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid_i(scrub_push),
+      .push_ready_o(scrub_push_ready),
+      .push_data_i(scrub_push_word),
+      .pop_valid_o(scrub_valid),
+      .pop_ready_i(op_grant[Scrub]),
+      .pop_data_o(scrub_word),
+      .count_o(scrub_count)
+  );
+
+  always_comb begin
+    scrub_op        = '0;
+    scrub_op.kind   = AopScrub;
+    scrub_op.amo    = AmoAdd;
+    scrub_op.pair   = PairW'(scrub_word >> 1);
+    scrub_op.words  = scrub_word[0] ? 2'b10 : 2'b01;
+    scrub_op.source = SrcScrub;
+    scrub_op.sm     = node_id_i;
+  end
+
+  // Offers to the arbiter
+  assign op_valid[OrderedQueue] = flit_op_valid[OrderedQueue];
+  assign op_valid[BulkQueue] = flit_op_valid[BulkQueue];
+  assign op_valid[OwnQueue] = flit_op_valid[OwnQueue];
+  assign op_valid[LocalLanes] = warp_op_valid;
+  assign op_valid[Scrub] = scrub_valid;
+  assign op_offer[OrderedQueue] = flit_op[OrderedQueue];
+  assign op_offer[BulkQueue] = flit_op[BulkQueue];
+  assign op_offer[OwnQueue] = flit_op[OwnQueue];
+  assign op_offer[LocalLanes] = warp_op;
+  assign op_offer[Scrub] = scrub_op;
+  assign warp_op_grant = op_grant[LocalLanes];
+
+  // The local requester is whichever of the own-rank flit and the warp is loaded
+  always_comb begin
+    plain_banks[0]      = flit_banks[OrderedQueue];
+    plain_banks[1]      = flit_banks[BulkQueue];
+    plain_pair_banks[0] = flit_pair_banks[OrderedQueue];
+    plain_pair_banks[1] = flit_pair_banks[BulkQueue];
+    if (flit_busy[OwnQueue]) begin
+      plain_banks[2]      = flit_banks[OwnQueue];
+      plain_pair_banks[2] = flit_pair_banks[OwnQueue];
+      local_write         = flit_write[OwnQueue];
+      local_code          = flit_code[OwnQueue];
+      for (int bank = 0; bank < Banks; bank++) begin
+        local_rows[bank] = flit_row[OwnQueue];
+      end
+    end else begin
+      plain_banks[2]      = warp_banks;
+      plain_pair_banks[2] = '0;
+      local_write         = warp_write;
+      local_code          = warp_code;
+      local_rows          = warp_rows;
+    end
+  end
+
+  imd_target_arb #(
+      .Cfg  (Cfg),
+      .aop_t(aop_t)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .remote_share_i(remote_share_i),
+      .remote_demand_i(flit_demand[OrderedQueue] || flit_demand[BulkQueue]),
+      .correct_stage_i(correct_stage),
+      .execute_stage_i(execute_stage),
+      .wb_valid_i(wb_valid),
+      .wb_pair_i(wb_pair),
+      .wb_words_i(wb_words),
+      .wb_banks_o(wb_banks),
+      .op_valid_i(op_valid),
+      .op_i(op_offer),
+      .op_grant_o(op_grant),
+      .enter_o(op_enter),
+      .enter_op_o(op_entering),
+      .op_read_banks_o(op_read_banks),
+      .plain_banks_i(plain_banks),
+      .pair_banks_i(plain_pair_banks),
+      .plain_grant_o(plain_grant)
+  );
+
+  assign flit_grant[OrderedQueue] = plain_grant[0];
+  assign flit_grant[BulkQueue] = plain_grant[1];
+  assign flit_grant[OwnQueue] = flit_busy[OwnQueue] ? plain_grant[2] : '0;
+  assign warp_grant = flit_busy[OwnQueue] ? '0 : plain_grant[2];
+
+  // Atomic pipeline
+  imd_atomic #(
+      .Cfg(Cfg),
+      .aop_t(aop_t),
+      .adone_t(adone_t)
+  ) u_atomic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enter_i(op_enter),
+      .op_i(op_entering),
+      .read_code_i(bank_rdata),
+      .correct_stage_o(correct_stage),
+      .execute_stage_o(execute_stage),
+      .wb_valid_o(wb_valid),
+      .wb_pair_o(wb_pair),
+      .wb_words_o(wb_words),
+      .wb_code_o(wb_code),
+      .done_valid_o(done_valid),
+      .done_o(done),
+      .ecc_event_o(atomic_event),
+      .idle_o(atomic_idle)
+  );
+
+  // Drive the bank ports: sweep, write-back, operation read, then plain grants
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      bank_req[bank]   = 1'b0;
+      bank_write[bank] = 1'b0;
+      bank_row[bank]   = '0;
+      bank_wdata[bank] = '0;
+      plain_read[bank] = 1'b0;
+      read_sm[bank]    = node_id_i;
+      if (!init_done) begin
+        bank_req[bank]   = 1'b1;
+        bank_write[bank] = 1'b1;
+        bank_row[bank]   = RowW'(sweep_row);
+        bank_wdata[bank] = zero_code;
+      end else if (wb_banks[bank]) begin
+        bank_req[bank]   = 1'b1;
+        bank_write[bank] = 1'b1;
+        bank_row[bank]   = RowW'(wb_pair >> (BankW - 1));
+        bank_wdata[bank] = wb_code[bank%2];
+      end else if (op_read_banks[bank]) begin
+        bank_req[bank] = 1'b1;
+        bank_row[bank] = RowW'(op_entering.pair >> (BankW - 1));
+      end else if (plain_grant[0][bank]) begin
+        bank_req[bank]   = 1'b1;
+        bank_write[bank] = flit_write[OrderedQueue];
+        bank_row[bank]   = flit_row[OrderedQueue];
+        bank_wdata[bank] = flit_code[OrderedQueue][bank];
+        plain_read[bank] = !flit_write[OrderedQueue];
+        read_sm[bank]    = flit_source[OrderedQueue];
+      end else if (plain_grant[1][bank]) begin
+        bank_req[bank]   = 1'b1;
+        bank_write[bank] = 1'b1;
+        bank_row[bank]   = flit_row[BulkQueue];
+        bank_wdata[bank] = flit_code[BulkQueue][bank];
+      end else if (plain_grant[2][bank]) begin
+        bank_req[bank]   = 1'b1;
+        bank_write[bank] = local_write;
+        bank_row[bank]   = local_rows[bank];
+        bank_wdata[bank] = local_code[bank];
+        plain_read[bank] = !local_write;
+      end
+    end
+  end
+
+  // Flip data bits of the lowest bank written in the first write cycle after an arm
+  always_comb begin
+    inject_bank = '0;
+    for (int bank = Banks - 1; bank >= 0; bank--) begin
+      if (bank_req[bank] && bank_write[bank]) begin
+        inject_bank = '0;
+        inject_bank[bank] = 1'b1;
+      end
+    end
+  end
+
+  // The control unit drops the arm one cycle after the pulse, so skip that cycle
+  assign inject = init_done && ecc_inject_i.armed && !ecc_inject_taken_o && (inject_bank != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_inject_taken_o <= 1'b0;
+    end else begin
+      ecc_inject_taken_o <= inject;
+    end
+  end
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    logic [CodeW-1:0] wdata;
+    logic [CodeW-1:0] flip;
+
+    // Without ECC an injection is acknowledged and leaves the data alone
+    assign flip = (Cfg.ecc && inject && inject_bank[bank])
+                  ? CodeW'(ecc_inject_i.double_bit ? 2'b11 : 2'b01) : '0;
+    assign wdata = bank_wdata[bank] ^ flip;
+
+    imd_sram_1rw #(
+        .Depth(Rows),
+        .Width(CodeW)
+    ) u_sram (
+        .clk(clk),
+        .req_i(bank_req[bank]),
+        .write_i(bank_write[bank]),
+        .addr_i(RowAddrW'(bank_row[bank])),
+        .wdata_i(wdata),
+        .rdata_o(bank_rdata[bank])
+    );
+
+    // Decode plain reads one cycle later
+    if (Cfg.ecc) begin : g_ecc
+      logic [EccWordW-1:0] code;
+      assign code = EccWordW'(bank_rdata[bank]);
+      imd_secded_dec u_decode (
+          .code_i(code),
+          .data_o(bank_data[bank]),
+          .corrected_o(bank_corrected[bank]),
+          .uncorrectable_o(bank_uncorrectable[bank])
+      );
+    end else begin : g_plain
+      assign bank_data[bank] = 32'(bank_rdata[bank]);
+      assign bank_corrected[bank] = 1'b0;
+      assign bank_uncorrectable[bank] = 1'b0;
+    end
+
+    // Return zero for a word that could not be corrected
+    assign bank_clean[bank] = bank_uncorrectable[bank] ? '0 : bank_data[bank];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plain_read_q <= '0;
+    end else begin
+      plain_read_q <= plain_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_row_q <= bank_row;
+    read_sm_q  <= read_sm;
+  end
+
+  // Log read errors and queue a scrub of the lowest corrected word
+  always_comb begin
+    read_uncorrectable_event = '0;
+    read_corrected_event     = '0;
+    scrub_push_word          = '0;
+    for (int bank = Banks - 1; bank >= 0; bank--) begin
+      if (plain_read_q[bank] && bank_uncorrectable[bank]) begin
+        read_uncorrectable_event.valid  = 1'b1;
+        read_uncorrectable_event.kind   = ErrUncorrected;
+        read_uncorrectable_event.source = read_sm_q[bank];
+        read_uncorrectable_event.offset = OffsetW'({read_row_q[bank], BankW'(bank), 2'b00});
+      end
+      if (plain_read_q[bank] && bank_corrected[bank]) begin
+        read_corrected_event.valid = 1'b1;
+        read_corrected_event.kind = ErrCorrected;
+        read_corrected_event.source = read_sm_q[bank];
+        read_corrected_event.offset = OffsetW'({read_row_q[bank], BankW'(bank), 2'b00});
+        scrub_push_word = WordOffsetW'({read_row_q[bank], BankW'(bank)});
+      end
+    end
+  end
+
+  assign scrub_push = read_corrected_event.valid && scrub_push_ready;
+
+  // Report one error per cycle, the most severe first
+  always_comb begin
+    chosen_event = '0;
+    if (read_uncorrectable_event.valid) begin
+      chosen_event = read_uncorrectable_event;
+    end else if (atomic_event.valid) begin
+      chosen_event = atomic_event;
+    end else if (read_corrected_event.valid) begin
+      chosen_event = read_corrected_event;
+    end else if (flit_reject[OrderedQueue].valid) begin
+      chosen_event = flit_reject[OrderedQueue];
+    end else if (flit_reject[BulkQueue].valid) begin
+      chosen_event = flit_reject[BulkQueue];
+    end else if (flit_reject[OwnQueue].valid) begin
+      chosen_event = flit_reject[OwnQueue];
+    end else if (warp_reject.valid) begin
+      chosen_event = warp_reject;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_o <= '0;
+    end else begin
+      err_o        <= '0;
+      err_o.valid  <= chosen_event.valid;
+      err_o.kind   <= chosen_event.kind;
+      err_o.source <= chosen_event.source;
+      err_o.offset <= chosen_event.offset;
+    end
+  end
+
+  // Send responses from the ordered slots, the own-rank slots and the bulk acknowledgments in turn
+  always_comb begin
+    rsp_turn = '0;
+    for (int offset = RspSources; offset >= 1; offset--) begin
+      logic [1:0] source;
+      source = 2'((int'(rsp_last) + offset) % RspSources);
+      if (source_rsp_valid[source]) begin
+        rsp_turn = '0;
+        rsp_turn[source] = 1'b1;
+      end
+    end
+  end
+
+  // Keep offering the same flit until the response router takes it
+  assign rsp_pick = rsp_stalled ? rsp_held : rsp_turn;
+
+  always_comb begin
+    rsp_flit_o = '0;
+    for (int source = 0; source < RspSources; source++) begin
+      if (rsp_pick[source]) begin
+        rsp_flit_o = source_rsp_flit[source];
+      end
+    end
+  end
+
+  assign rsp_valid_o = source_rsp_valid != '0;
+  assign source_rsp_pop = rsp_ready_i ? rsp_pick : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_last    <= 2'(RspSources - 1);
+      rsp_stalled <= 1'b0;
+      rsp_held    <= '0;
+    end else begin
+      rsp_stalled <= rsp_valid_o && !rsp_ready_i;
+      rsp_held    <= rsp_pick;
+      if (rsp_valid_o && rsp_ready_i) begin
+        for (int source = 0; source < RspSources; source++) begin
+          if (rsp_pick[source]) begin
+            rsp_last <= 2'(source);
+          end
+        end
+      end
+    end
+  end
+
+  // The bulk head has no response slot, and only the bulk head retires copies
+  logic unused_queue_outputs;
+  assign unused_queue_outputs = ^{flit_slot_head[BulkQueue], flit_read_valid[BulkQueue],
+                                  flit_read_words[BulkQueue], flit_group[BulkQueue],
+                                  flit_slot[BulkQueue], flit_bulk[OrderedQueue],
+                                  flit_bulk[OwnQueue], flit_source[BulkQueue],
+                                  flit_source[OwnQueue], node_cfg_i.rank, node_cfg_i.size,
+                                  node_cfg_i.warps, node_cfg_i.rank_map};
+
+  assign idle_o = init_done && channel_count[ChannelOrdered] == '0
+                  && channel_count[ChannelBulk] == '0 && local_count == '0
+                  && flit_busy == '0 && !warp_busy && source_empty == '1 && lrsp_empty
+                  && atomic_idle && scrub_count == '0;
+
+`ifndef SYNTHESIS
+  ingress_no_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   net_valid_i |-> channel_ready[net_channel_i]);
+  credit_return_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   credit_outstanding[ChannelOrdered] <= QueueCountW'(TargetQueueDepth)
+                   && credit_outstanding[ChannelBulk] <= QueueCountW'(TargetQueueDepth));
+  credit_only_for_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (net_credit_o[ChannelOrdered] |-> credit_outstanding[ChannelOrdered] != '0)
+                   and (net_credit_o[ChannelBulk] |-> credit_outstanding[ChannelBulk] != '0));
+  no_port_before_sweep_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !init_done |-> !own_ready_o && !lmem_req_ready_o && channel_pop == '0);
+  one_local_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(flit_busy[OwnQueue] && warp_busy));
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_checks
+    no_access_out_of_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     bank_req[bank] |-> int'(bank_row[bank]) < Rows);
+    same_address_hold_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     init_done && bank_req[bank] && !wb_banks[bank] && !op_read_banks[bank]
+                     |-> !(correct_stage.valid && correct_stage.words[bank%2]
+                           && int'(correct_stage.pair[BankW-2:0]) == bank / 2
+                           && RowW'(correct_stage.pair >> (BankW - 1)) == bank_row[bank])
+                         && !(execute_stage.valid && execute_stage.words[bank%2]
+                              && int'(execute_stage.pair[BankW-2:0]) == bank / 2
+                              && RowW'(execute_stage.pair >> (BankW - 1)) == bank_row[bank]));
+    no_plain_write_on_write_back_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     wb_banks[bank] && init_done |-> bank_write[bank]
+                                                     && bank_row[bank] == RowW'(wb_pair >> (BankW - 1)));
+  end
+  rsp_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
+      rsp_flit_o
+  ));
+  response_slot_reserved_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   flit_pop[OrderedQueue] |-> flit_slot_ready[OrderedQueue]);
+`endif
+
+endmodule

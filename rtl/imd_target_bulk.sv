@@ -1,0 +1,111 @@
+// Target bulk copy acknowledgments
+
+module imd_target_bulk
+  import imd_pkg::*;
+  import imd_target_pkg::*;
+#(
+    parameter type rsp_flit_t = imd_pkg::rsp_flit_t
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic         [SmW-1:0] node_id_i,
+    // Space for the acknowledgment of a copy's last flit, reserved when it is loaded
+    output logic                   ready_o,
+    input  logic                   reserve_i,
+    // Bulk flits leaving the bulk head, in arrival order
+    input  logic                   retire_i,
+    input  bulk_retire_t           retire_info_i,
+    // Acknowledgments out
+    output logic                   rsp_valid_o,
+    input  logic                   rsp_pop_i,
+    output rsp_flit_t              rsp_flit_o,
+    output logic                   empty_o
+);
+
+  localparam int unsigned CountW = $clog2(AckDepth + 1);
+
+  typedef struct packed {
+    logic [SmW-1:0]   dest;
+    logic [CopyW-1:0] copy;
+    status_e          status;
+  } ack_t;
+
+  // First failure of every copy in progress, per source and copy id
+  status_e [MaxSms-1:0][Copies-1:0] copy_status;
+  status_e                          held_status;
+  status_e                          ack_status;
+  logic    [CountW-1:0]             used;
+  logic                             push;
+  ack_t                             push_entry;
+  logic                             push_ready;
+  ack_t                             ack;
+  logic                             ack_valid;
+  logic    [CountW-1:0]             ack_count;
+
+  assign held_status = copy_status[retire_info_i.source][retire_info_i.copy];
+  assign ack_status = (held_status != StOk) ? held_status : retire_info_i.status;
+  assign ready_o = (used != CountW'(AckDepth));
+
+  // Keep the first error and clear it with the acknowledgment
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_status <= '0;
+      used        <= '0;
+    end else begin
+      if (retire_i) begin
+        if (retire_info_i.last) begin
+          copy_status[retire_info_i.source][retire_info_i.copy] <= StOk;
+        end else if (held_status == StOk) begin
+          copy_status[retire_info_i.source][retire_info_i.copy] <= retire_info_i.status;
+        end
+      end
+      used <= used + CountW'(reserve_i) - CountW'(rsp_pop_i);
+    end
+  end
+
+  assign push = retire_i && retire_info_i.last;
+
+  always_comb begin
+    push_entry        = '0;
+    push_entry.dest   = retire_info_i.source;
+    push_entry.copy   = retire_info_i.copy;
+    push_entry.status = ack_status;
+  end
+
+  imd_fifo #(
+      .entry_t(ack_t),
+      .Depth  (AckDepth)
+  ) u_acks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid_i(push),
+      .push_ready_o(push_ready),
+      .push_data_i(push_entry),
+      .pop_valid_o(ack_valid),
+      .pop_ready_i(rsp_pop_i),
+      .pop_data_o(ack),
+      .count_o(ack_count)
+  );
+
+  assign rsp_valid_o = ack_valid;
+  assign empty_o = (used == '0);
+
+  always_comb begin
+    rsp_flit_o        = '0;
+    rsp_flit_o.dest   = ack.dest;
+    rsp_flit_o.source = node_id_i;
+    rsp_flit_o.kind   = RspBulkAck;
+    rsp_flit_o.status = ack.status;
+    rsp_flit_o.copy   = ack.copy;
+  end
+
+`ifndef SYNTHESIS
+  reserve_with_space_a :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_i |-> ready_o);
+  push_reserved_a :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> push_ready);
+  acks_within_reservations_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_count <= used);
+`endif
+
+endmodule
