@@ -54,15 +54,18 @@ lint:
 
 # Elaborate in Yosys and refuse latches, loops, undriven and multiply driven nets
 ELAB_BUILDS := default 4sm_64k
-elab:
+ELAB_SCRIPT = read_slang -D SYNTHESIS --keep-hierarchy -f rtl/build_$(1).f --top imd_top; \
+  hierarchy -check -top imd_top; proc; opt_clean; check -assert; \
+  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
+
+elab: $(addprefix elab-,$(ELAB_BUILDS))
+	@echo "PASS elab"
+
+elab-%:
 	@mkdir -p $(BUILD)/elab
-	@set -e; for b in $(ELAB_BUILDS); do \
-	  echo "elab: yosys $$b"; \
-	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$b.log -p "read_slang -D SYNTHESIS -f rtl/build_$$b.f --top imd_top; \
-	    hierarchy -check -top imd_top; proc; opt_clean; check -assert; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" > /dev/null || \
-	  { echo "FAIL elab $$b"; tail -20 $(BUILD)/elab/$$b.log; exit 1; }; \
-	done; echo "PASS elab"
+	@echo "elab: yosys $*"
+	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "$(call ELAB_SCRIPT,$*)" > /dev/null 2>&1 \
+	  && echo "PASS elab-$*" || { tail -20 $(BUILD)/elab/$*.log; echo "FAIL elab-$*"; exit 1; }
 
 test: test-units test-top
 
@@ -73,7 +76,7 @@ CI_STAGES := lint elab test mutants
 ci:
 	@failed=0; for stage in $(CI_STAGES); do \
 	  echo "ci: make $$stage"; \
-	  $(MAKE) --no-print-directory -k $$stage || { echo "ci: stage $$stage failed"; failed=1; }; \
+	  $(MAKE) --no-print-directory -k -j$(JOBS) $$stage || { echo "ci: stage $$stage failed"; failed=1; }; \
 	done; exit $$failed
 
 clean:

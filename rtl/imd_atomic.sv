@@ -186,6 +186,7 @@ module imd_atomic
         ecc_event_o.kind   = ErrCorrected;
         ecc_event_o.offset = ecc_offset | OffsetW'({!used_corrected[0], 2'b00});
       end
+      ecc_event_o.second = &(used_uncorrectable | used_corrected);
       ecc_event_o.source = correct_op.sm;
     end
   end
@@ -289,7 +290,19 @@ module imd_atomic
       execute_align <= align_next;
     end
 
+    // Check stage invariants only once both stage registers hold values their stages produced
+    logic [1:0] fp_primed;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fp_primed <= '0;
+      end else begin
+        fp_primed <= {fp_primed[0], 1'b1};
+      end
+    end
+
     imd_fp_sum u_sum (
+        .check_i(fp_primed[0]),
         .stage_i(execute_align),
         .stage_o(sum_next)
     );
@@ -299,6 +312,7 @@ module imd_atomic
     end
 
     imd_fp_round u_round (
+        .check_i (fp_primed[1]),
         .stage_i (write_sum),
         .result_o(fp_result)
     );

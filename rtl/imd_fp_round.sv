@@ -3,6 +3,7 @@
 module imd_fp_round
   import imd_fp_pkg::*;
 (
+    input  logic           check_i,
     input  fp_sum_t        stage_i,
     output logic    [31:0] result_o
 );
@@ -158,10 +159,10 @@ module imd_fp_round
 
 `ifndef SYNTHESIS
   upper_near_exact_a :
-  assert final (g_lane[1].raw || g_lane[1].far || (g_lane[1].near_shifted[ExtraW-1:0] == '0 &&
+  assert final (!check_i || g_lane[1].raw || g_lane[1].far || (g_lane[1].near_shifted[ExtraW-1:0] == '0 &&
                 (g_lane[1].near_sig & (g_lane[1].ulp - 1'b1)) == '0));
   lower_near_exact_a :
-  assert final (g_lane[0].raw || g_lane[0].far || (g_lane[0].near_shifted[ExtraW-1:0] == '0 &&
+  assert final (!check_i || g_lane[0].raw || g_lane[0].far || (g_lane[0].near_shifted[ExtraW-1:0] == '0 &&
                 (g_lane[0].near_sig & (g_lane[0].ulp - 1'b1)) == '0));
 `endif
 

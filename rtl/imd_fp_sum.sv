@@ -3,6 +3,7 @@
 module imd_fp_sum
   import imd_fp_pkg::*;
 (
+    input  logic      check_i,
     input  fp_align_t stage_i,
     output fp_sum_t   stage_o
 );
@@ -80,11 +81,11 @@ module imd_fp_sum
     localparam int unsigned CountW = ((lane == 1) ? WideSigW : NarrowSigW) + ExtraW;
 
     shift_fits_a :
-    assert final (g_lane[lane].zeros <= 6'(CountW));
+    assert final (!check_i || g_lane[lane].zeros <= 6'(CountW));
     no_carry_on_subtract_a :
-    assert final (!g_lane[lane].subtract || !g_lane[lane].total[CountW]);
+    assert final (!check_i || !g_lane[lane].subtract || !g_lane[lane].total[CountW]);
     exponent_floor_a :
-    assert final (g_lane[lane].raw || g_lane[lane].zeros < 6'(g_lane[lane].exponent) ||
+    assert final (!check_i || g_lane[lane].raw || g_lane[lane].zeros < 6'(g_lane[lane].exponent) ||
                   g_lane[lane].exponent > ExpW'(CountW));
   end
 `endif

@@ -46,11 +46,13 @@ module tb_fp;
   );
 
   imd_fp_sum u_sum (
+      .check_i(1'b1),
       .stage_i(aligned),
       .stage_o(summed)
   );
 
   imd_fp_round u_round (
+      .check_i (1'b1),
       .stage_i (summed),
       .result_o(result)
   );

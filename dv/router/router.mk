@@ -16,4 +16,4 @@ $(ROUTER_BUILD)/Vimd_router_tb: $(ROUTER_SOURCES)
 	@mkdir -p $(ROUTER_BUILD)
 	@$(VERILATOR) --binary $(VERILATOR_FLAGS) --timescale 1ns/1ps --top-module imd_router_tb \
 	  --Mdir $(ROUTER_BUILD) -o Vimd_router_tb $(ROUTER_SOURCES) > $(ROUTER_BUILD)/build.log 2>&1 || \
-	  { tail -40 $(ROUTER_BUILD)/build.log; exit 1; }
+	  { tail -40 $(ROUTER_BUILD)/build.log; echo "FAIL test-router (build)"; exit 1; }

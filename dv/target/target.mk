@@ -36,4 +36,4 @@ $(TARGET_BUILD)/%/Vimd_target_tb: $(TARGET_DEPS)
 	  -Idv/target $(TARGET_DEFINES_$*) --Mdir $(TARGET_BUILD)/$* -o Vimd_target_tb \
 	  -CFLAGS "$(TARGET_CFLAGS)" $(TARGET_RTL) $(TARGET_TB) \
 	  $(ROOT)/dv/target/imd_target_fp.c > $(TARGET_BUILD)/$*/build.log 2>&1 || \
-	  { tail -40 $(TARGET_BUILD)/$*/build.log; exit 1; }
+	  { tail -40 $(TARGET_BUILD)/$*/build.log; echo "FAIL test-target (build $*)"; exit 1; }
