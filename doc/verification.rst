@@ -1,0 +1,419 @@
+============
+Verification
+============
+
+The top-level testbench drives every port of ``imd_top`` and checks what
+comes back against a transaction-level reference model. Both were written
+from the interface specification alone, without reading the RTL of the
+units, so a disagreement between the model and the design is settled by
+the specification. The router, the target agent, the atomic unit and the
+control unit also have testbenches of their own, which this page does not
+cover.
+
+Reference model
+===============
+
+The model is the package ``imd_ref_pkg`` (``dv/model``). It holds:
+
+* a memory image of every SM, sized by the build's ``SMEM_KIB``, with a
+  fault state per word (none, correctable, uncorrectable),
+* the launch registers, and the live state, cluster id, rank, size and
+  rank map of every node,
+* the error log, with every event since the last clear, and the armed
+  state of ``ECC_INJECT``.
+
+The testbench applies each transfer to the model at the falling clock edge
+after the transfer, in the order the ports accepted them. Within one SM
+and one cycle the local request is applied before the issue instruction,
+as the specification orders them. When an instruction is applied, the
+model performs it on its images and records the response it expects:
+
+* the issue checks of every active lane, in the order of the
+  specification (unsupported function, rank, range, alignment, and the
+  barrier offset of a store with ``txbar_en``),
+* ``StExited`` for a lane whose target is not live or belongs to another
+  cluster, with nothing written,
+* ``StPoison`` and zero data for a lane that read an uncorrectable word,
+  and for an atomic lane, no write,
+* the data of every passing lane, in the beat layout of the
+  specification, and the response ``status`` of the lowest failing lane.
+
+Stores are applied lane by lane, so the higher lane's byte wins. Atomic
+lanes are performed in lane order, each returning the value it found.
+Floating-point results come from the host's double precision, rounded to
+binary32, binary16 or bfloat16 by the model's own round-to-nearest-even
+routine. Double precision has more than twice the significand bits of
+each target format, so rounding the double sum again gives the correctly
+rounded sum. Verilator's ``shortreal`` conversions are not used, because
+they rounded wrongly on the simulator in use.
+
+The error log follows the rules of the specification's error log section:
+one event per failing flit, per ECC error on a word read and per local
+request with range errors, the kind 7 report of a posted instruction, the
+replacement of a held corrected record by an uncorrectable one, and the
+saturating counters. An injected fault lands on the first word the model
+writes in the target SM after arming, which matches the design as long as
+the test writes exactly one word, as the specification asks.
+
+Ordering and unordered words
+----------------------------
+
+Accesses from one SM to one address are performed in acceptance order, so
+the model's state at acceptance is the state the access must see. Between
+different SMs the order is free. Random traffic therefore gives each
+source SM its own region in every memory (the memory is cut into
+``CLUSTER_SMS`` + 1 regions, the last for the owner's local traffic), and
+its outcome is deterministic.
+
+Where SMs do write the same word without order, the test marks the word
+as shared. The model then records every value written to it, a read must
+return one of them, and a word at rest must hold the last value of one of
+its writers. This accepts every outcome the specification allows for
+plain loads and stores and is weaker than a full coherence check. The
+conflict tests check the two-party outcomes the specification lists
+(remote CAS against local store, 64-bit store against 64-bit add,
+sub-word stores to different bytes) explicitly.
+
+The ordering checker for the litmus shapes of the specification (message
+passing, store buffering, IRIW and data signaled through a barrier) joins
+the model with the fences. Without fences every outcome of those shapes
+is allowed, so a checker now could not fail.
+
+Testbench
+=========
+
+The testbench (``dv/tb``) is module-based SystemVerilog with tasks and runs
+in Verilator with ``--timing --assert``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Model
+     - Behaviour
+   * - ``imd_tb_issue``
+     - One per SM. Presents warp instructions beat by beat with random
+       gaps between instructions and optional idle cycles between beats.
+       Holds a warp while it has a load or atomic outstanding. Takes
+       response beats with a random ready and checks the response
+       stability rule
+   * - ``imd_tb_lmem``
+     - One per SM. Presents local requests with random or fixed gaps and
+       takes responses with a random ready
+   * - ``imd_tb_l1``
+     - Two per SM. Four-phase responders for the L1 drain and invalidate
+       handshakes, with random delays at each phase
+   * - ``imd_tb_apb``
+     - APB4 host acting as the work distributor. Serves one queue of
+       transfers in order
+   * - ``imd_tb_top``
+     - Clock, reset, the design, the models above, the scoreboard,
+       tasks for launch, the error log and memory checks, and the
+       tests
+
+Every test also checks these rules in every cycle:
+
+* no issue or local transfer in the ``bank_rows`` cycles after reset
+  release, and none while ``rst_n`` is low,
+* no response valid while ``rst_n`` is low,
+* response beats hold still while not taken,
+* the L1 request outputs and ``exit_ack_o`` stay low (fences and exit are
+  not built),
+* a watchdog ends the test with a failure after ``+timeout`` cycles
+  (200,000 by default), and every wait for a response or for idle has
+  its own bound.
+
+Most tests end by reading every word of every SM through the local ports
+and comparing it with the model.
+
+Running the tests
+=================
+
+You run the whole matrix with::
+
+    make test-top
+
+It builds one simulator per configuration in ``build/top_<config>/`` and
+runs the tests listed in ``dv/tests/cases/top_tests.txt`` on it. Each test
+prints its progress and ends with one line ``PASS <test> <config>`` or
+``FAIL <test> <config>: <reason>``. The lines are collected in
+``build/top-summary.txt``, and the target fails if any test failed. Use
+``make -j8 test-top`` to run configurations and tests in parallel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Configuration
+     - Build
+   * - ``16sm_256k``
+     - 16 SMs, 256 KiB, 32 banks, 64 trackers, all features. Also runs the
+       throughput and remote-share measurements
+   * - ``4sm_64k``
+     - 4 SMs, 64 KiB, 32 banks, 64 trackers
+   * - ``7sm_96k``
+     - 7 SMs, 96 KiB, 16 banks, 32 trackers
+   * - ``2sm_128k``
+     - 2 SMs, 128 KiB, 32 banks, 128 trackers
+   * - ``8sm_nofeat``
+     - 8 SMs, 256 KiB, without multicast, floating-point atomics and ECC
+
+A configuration given on the command line replaces the matrix, for
+example ``make test-top CLUSTER_SMS=4 SMEM_KIB=64`` or ``make test-top
+FEATURES=-MCAST,-FPAMO,-ECC``. To rerun one test by hand, call the
+simulator in its build folder::
+
+    cd build/top_4sm_64k
+    ./Vimd_tb_top +test=random +seed=12 +verbose
+
+``+verbose`` prints every APB transfer and, on a failed read of a shared
+word, where the value read was last written.
+
+Test plan
+=========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Feature
+     - Cover points
+     - Test
+   * - Loads and stores
+     - Sizes 1, 2, 4, 8 and 16 bytes, own rank and remote, every lane and
+       every beat checked, images compared at the end
+     - ``sizes``
+   * - Coalescing
+     - Contiguous, strided, scattered, broadcast, inactive lanes, one warp
+       over several ranks, for every size
+     - ``shapes``
+   * - Program order across ports
+     - Own-rank loads, stores and atomics and local reads and writes on
+       the same 512 bytes, with both ports accepting freely
+     - ``local_order``
+   * - Local against remote
+     - Remote traffic and local whole-bank writes on the same banks, and
+       remote loads and stores on 64 words that the owner's local port
+       also reads and writes
+     - ``local_remote``
+   * - ECC
+     - Single-bit fault corrected, logged and scrubbed (second read clean),
+       scrub against a newer store from the same SM and against the
+       owner's local write, double-bit fault poisoning a load, a local
+       read, a sub-word local merge and an atomic, the record replaced
+       (CE then UE), a poisoned word under 32 same-word atomics, repair
+       by a full-word store, the interrupt and the log clear. Without ECC,
+       ``ECC_INJECT`` stays inert
+     - ``ecc``
+   * - Issue checks and errors
+     - Accesses before launch (``StRank``), a rank mapped to an SM that is
+       not live and to another cluster (``StExited``, kind 3 and 7), rank,
+       range and alignment lanes at every size and their order, the
+       response status of the lowest failing lane, unsupported atomics,
+       local range errors (kind 4), barrier-counted stores and barrier
+       updates (kind 7), instructions not built (one ``StUnsupported``
+       beat), each event checked in the log
+     - ``errors``
+   * - Clusters and isolation
+     - Clusters of 4, 2 and 1 SMs side by side on shuffled SMs, one member
+       whose map points a rank into another cluster, random traffic in
+       all of them
+     - ``clusters``
+   * - Launch
+     - Refusal with nobody marked, of a live id and onto a live SM, with
+       the reporting SM, nothing changed by a refusal, a good launch
+       afterwards, ``BLOCK_STATE`` and ``BLOCK_CFG``
+     - ``launch``
+   * - Registers
+     - Identity and build registers, reset values, byte strobes, reserved
+       bits, read-only, write-only and unmapped addresses, address bits
+       1:0 ignored
+     - ``regs``
+   * - Backpressure
+     - Random traffic with response ready at 10 to 40%, local response
+       ready at 10 to 40%, issue gaps and idle cycles between beats
+     - ``backpressure``
+   * - Reset
+     - Reset in the middle of traffic, a request held valid on every
+       issue and local port until the first ready cycle, which must come
+       after the sweep, then traffic
+     - ``reset``
+   * - Random state
+     - Random mixed traffic from zeroed and from random initial state
+       (``+verilator+rand+reset+2``)
+     - ``random``, ``random_init``
+   * - Atomics
+     - Every integer function at 32 and 64 bits on own and remote rank,
+       32 lanes of add on one word (returns 0 to 31, leaves 32), every
+       function on one word, CAS over whole sectors with half the
+       compares matching, floating-point functions on special values
+       and random patterns, hand-checked binary32 sums
+     - ``atomics``
+   * - Requests meeting on one word
+     - Remote CAS against a local store at 32 relative delays, remote
+       64-bit store against own-rank 64-bit add, sub-word stores from two
+       SMs to different bytes of one word
+     - ``conflicts``
+
+Parts not built yet
+-------------------
+
+These entries are planned and get their tests when the parts land.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Planned cover points
+   * - Fences
+     - Release at block, cluster and device scope waiting for earlier
+       writes, atomics and barrier updates, local-port writes in block
+       scope, the drain and invalidate handshakes with random delays,
+       releases pending together, a release reporting the first posted
+       error. Litmus shapes with the ordering checker: message passing,
+       store buffering, IRIW. A delayed store, a block release, a cluster
+       release and a flag (the epoch case of the design review)
+   * - Cluster barrier
+     - All 16 SMs arriving in one cycle (20-cycle target), many warps per
+       block released by one beat, waits on an old phase, data written
+       on the local port under bank conflicts and read by a peer after
+       the barrier
+   * - Transaction barriers
+     - Bytes landing before the expect, phase flip and reload, waits that
+       return at once and parked waits woken together, an uncorrectable
+       error on a barrier word with a parked wait, data signaled through
+       a barrier (litmus), a local store then an own-rank expect
+   * - Bulk copies and multicast
+     - Argument checks, eight copies in flight and a ninth waiting, two
+       multicasts with overlapping masks from different sources, a local
+       store followed by a bulk read of it, the acknowledgment only after
+       every earlier flit of the copy has written, bandwidth with the
+       barrier on the same banks, copy then release then flag
+   * - Exit
+     - Exit with inbound accesses in flight (a peer's CAS completes
+       before or fails after), exit while a multicast to the block is in
+       flight, exit status carrying a posted error
+
+Review cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Coverage
+   * - Scrub after a plain load must not overwrite a newer store
+     - ``ecc`` (same SM, and the owner's local write behind its own load)
+   * - 64-bit store half-granted against an own-rank 64-bit add
+     - ``conflicts``
+   * - A remote CAS and a local store to one word in one cycle
+     - ``conflicts``
+   * - An uncorrectable error under a stream of same-word atomics
+     - ``ecc``
+   * - A bulk copy's acknowledgment waits for earlier bulk flits
+     - planned with bulk copies
+   * - A block must not exit while inbound accesses are in the network
+     - planned with exit
+   * - Remote share over all bank cycles
+     - ``share``
+
+Measurements
+============
+
+The measurements run in the ``16sm_256k`` configuration, except the load
+latency, which every configuration measures. Each prints a ``MEASURE``
+line beside its target and fails the test when the target is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Measurement
+     - Method
+     - Target
+   * - 128-byte ``dsm.ld`` latency (``latency``)
+     - Command beat accepted to last response beat, ``wrsp_ready_i``
+       held high, one load at a time, two SM pairs, worst of 16
+     - 30 cycles
+   * - All-to-all stores (``alltoall``)
+     - Every SM stores 128 bytes at 128-byte aligned offsets to random
+       other SMs without gaps, while each local port writes 32 banks every
+       other cycle. Bytes accepted per SM over a 2,000-cycle window after
+       400 cycles of warm-up
+     - 75% of 32 B/cycle
+   * - Permutation stores (``permutation``)
+     - As above, each SM storing to one fixed other SM
+     - 90% of 32 B/cycle
+   * - Remote share (``share``)
+     - SM 0's local port reads or writes all 32 banks every cycle while
+       the 15 other SMs load 128 bytes from it. Remote words returned per
+       1,000-cycle window, worst of three, at shares 4/16 and 2/16
+     - ``BANKS`` x 1,000 x share / 16
+
+Stores are posted, so the throughput tests count the bytes the issue port
+accepts. Once every tracker is busy, the issue port accepts a store only
+as an earlier one is acknowledged, so the accepted rate over the window
+equals the delivered rate, give or take the trackers' worth of bytes.
+The remote share is observed as remote words delivered to the
+requesters, which the specification names as the way to observe it.
+
+Results
+=======
+
+The figures below come from ``make test-top`` with the seeds of the test
+list. The load latency is the same in every configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Measurement
+     - Result
+     - Target
+   * - 128-byte ``dsm.ld`` latency at 2, 4, 7, 8 and 16 SMs
+     - 23 cycles
+     - 30 cycles
+   * - All-to-all stores, 16 SMs
+     - worst SM 72.1%, mean 76.4% (missed)
+     - 75%
+   * - Permutation stores, 16 SMs
+     - every SM 100%
+     - 90%
+   * - Remote share 4/16, 16 SMs, 32 banks
+     - 8,000 words in every window
+     - 8,000 words
+   * - Remote share 2/16, 16 SMs, 32 banks
+     - 4,064 words in every window
+     - 4,000 words
+
+The all-to-all figure depends on the random destinations. Another seed
+gave a worst SM of 77.0%, so the design sits at the target and some
+destination patterns fall below it.
+
+Known failures
+==============
+
+These tests fail against the current design and stay in the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Failure
+   * - ``regs``
+     - A read at address 0x003 or 0x00E answers with ``pslverr_o`` and
+       zero, although the specification ignores address bits 1:0
+   * - ``errors``
+     - A store with ``txbar_en`` and a misaligned ``txbar`` fails every
+       lane, as it should, but is logged four times (once per sector)
+       instead of once for the instruction
+   * - ``local_remote``, ``conflicts``
+     - A local write whose lanes 0 and 5 write one word lets a remote load
+       return lane 0's data, which the specification never lets any
+       access observe, because the higher lane's bytes are the ones
+       written and each access is indivisible per word
+   * - ``alltoall``
+     - The worst SM delivers 72.1% of 32 B per cycle with the listed seed

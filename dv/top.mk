@@ -1,0 +1,87 @@
+# Top-level testbench: one Verilator binary per build configuration
+
+TOP_TB_SOURCES := dv/model/imd_ref_pkg.sv dv/tb/imd_tb_pkg.sv dv/tb/imd_tb_issue.sv \
+  dv/tb/imd_tb_lmem.sv dv/tb/imd_tb_l1.sv dv/tb/imd_tb_apb.sv dv/tb/imd_tb_top.sv
+TOP_TB_DEPS := $(TOP_TB_SOURCES) dv/tb/imd_tb_tests.svh dv/tests/cases/top_tests.txt
+TOP_RTL ?= -f $(RTL_F)
+TOP_RTL_DEPS ?= $(wildcard rtl/*.sv rtl/*.f)
+# Verilator inlines every task and function at each call site and unrolls short loops, which
+# turns the lane loops of the tests into megabytes of C++; the unroll limit keeps the build short
+TOP_VERILATOR_FLAGS := $(VERILATOR_FLAGS) -Wno-lint -Wno-style -Wno-TIMESCALEMOD --unroll-count 4 \
+  --top-module imd_tb_top +incdir+dv/tb
+TOP_TIMEOUT ?= 600
+
+# Build configurations of the matrix
+TOP_CONFIGS := 16sm_256k 4sm_64k 7sm_96k 2sm_128k 8sm_nofeat
+TOP_DEFINES_16sm_256k := +define+IMD_CLUSTER_SMS=16 +define+IMD_SMEM_KIB=256 \
+  +define+IMD_BANKS=32 +define+IMD_TRACKERS=64
+TOP_DEFINES_4sm_64k := +define+IMD_CLUSTER_SMS=4 +define+IMD_SMEM_KIB=64 \
+  +define+IMD_BANKS=32 +define+IMD_TRACKERS=64
+TOP_DEFINES_7sm_96k := +define+IMD_CLUSTER_SMS=7 +define+IMD_SMEM_KIB=96 \
+  +define+IMD_BANKS=16 +define+IMD_TRACKERS=32
+TOP_DEFINES_2sm_128k := +define+IMD_CLUSTER_SMS=2 +define+IMD_SMEM_KIB=128 \
+  +define+IMD_BANKS=32 +define+IMD_TRACKERS=128
+TOP_DEFINES_8sm_nofeat := +define+IMD_CLUSTER_SMS=8 +define+IMD_SMEM_KIB=256 \
+  +define+IMD_BANKS=32 +define+IMD_TRACKERS=64 +define+IMD_NO_MCAST +define+IMD_NO_FPAMO \
+  +define+IMD_NO_ECC
+
+# A configuration given on the command line replaces the matrix
+comma := ,
+ifneq ($(CONFIG_GIVEN),)
+TOP_GIVEN := $(CLUSTER_SMS)sm_$(SMEM_KIB)k_$(BANKS)b_$(TRACKERS)t$(subst $(comma),,$(subst -,_no,$(FEATURES)))
+TOP_CONFIGS := $(TOP_GIVEN)
+TOP_DEFINES_$(TOP_GIVEN) := $(CONFIG_DEFINES)
+endif
+
+# Test list: label, test, seed, configuration group, extra plusargs
+TOP_CASES := dv/tests/cases/top_tests.txt
+top_cases = $(shell awk -v c=$(1) '!/^\#/ && NF >= 4 && ($$4 == "all" || $$4 == c) {print $$1}' $(TOP_CASES))
+top_case_field = $(shell awk -v l=$(2) -v n=$(3) '!/^\#/ && $$1 == l {print $$n; exit}' $(TOP_CASES))
+top_group = $(if $(filter 16sm_256k,$(1)),full,small)
+
+TOP_RESULTS := $(foreach c,$(TOP_CONFIGS),$(foreach t,$(call top_cases,$(call top_group,$(c))),\
+  $(BUILD)/top_$(c)/$(t).result))
+
+.PHONY: test-top top-build top-force
+.SECONDARY:
+
+test-top: $(TOP_RESULTS)
+	@cat $(TOP_RESULTS) > $(BUILD)/top-summary.txt
+	@echo "top: $$(grep -c '^PASS' $(BUILD)/top-summary.txt) passed, $$(grep -c '^FAIL' $(BUILD)/top-summary.txt) failed, summary in build/top-summary.txt"
+	@! grep -q '^FAIL' $(BUILD)/top-summary.txt
+
+top-build: $(foreach c,$(TOP_CONFIGS),$(BUILD)/top_$(c)/Vimd_tb_top)
+
+# Build one configuration; a failed build leaves a marker so its tests fail instead of vanishing
+$(BUILD)/top_%/Vimd_tb_top: $(TOP_TB_DEPS) $(TOP_RTL_DEPS)
+	@mkdir -p $(BUILD)/top_$*
+	@echo "top: building $*"
+	@rm -f $@ $(BUILD)/top_$*/build.failed
+	@$(VERILATOR) $(TOP_VERILATOR_FLAGS) --binary $(TOP_DEFINES_$*) $(TOP_RTL) $(TOP_TB_SOURCES) \
+	  -Mdir $(BUILD)/top_$*/obj -o ../Vimd_tb_top > $(BUILD)/top_$*/build.log 2>&1 || \
+	  { echo "top: build of $* failed, see build/top_$*/build.log"; tail -20 $(BUILD)/top_$*/build.log; \
+	    touch $(BUILD)/top_$*/build.failed; printf '#!/bin/sh\nexit 1\n' > $@; chmod +x $@; }
+
+# Run one test; no result line, a crash or a timeout counts as a failure
+define top_run
+config=$(1); label=$(2); \
+test=$(call top_case_field,$(2),$(2),2); seed=$(call top_case_field,$(2),$(2),3); \
+extra="$(subst ;, ,$(call top_case_field,$(2),$(2),5))"; \
+cd $(BUILD)/top_$$config && echo "top: running $$label on $$config (seed $$seed)" && \
+timeout $(TOP_TIMEOUT) ./Vimd_tb_top +test=$$test +label=$$label +seed=$$seed \
+  +config=$$config $$extra > $$label.log 2>&1; status=$$?; \
+grep '^MEASURE' $$label.log; \
+line=$$(grep -E '^(PASS|FAIL) ' $$label.log | tail -1); \
+if [ -f build.failed ]; then line="FAIL $$label $$config: build failed"; \
+elif [ -z "$$line" ]; then line="FAIL $$label $$config: no result line (exit $$status)"; \
+elif [ $$status -ne 0 ] && echo "$$line" | grep -q '^PASS'; then \
+  line="FAIL $$label $$config: exit $$status after PASS"; fi; \
+echo "$$line" | tee $$label.result
+endef
+
+# Results are never reused, so every call of test-top runs every test again
+define top_config_rules
+$(BUILD)/top_$(1)/%.result: $(BUILD)/top_$(1)/Vimd_tb_top top-force
+	@$$(call top_run,$(1),$$*)
+endef
+$(foreach c,$(TOP_CONFIGS),$(eval $(call top_config_rules,$(c))))
