@@ -138,7 +138,7 @@ def run_one(row, timeout):
     if lint.returncode != 0:
         return row, "nobuild", lint.stderr.strip().splitlines()[0] if lint.stderr else ""
     try:
-        test = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=work, env=env,
+        test = subprocess.run(["make", "--no-print-directory"] + row["test"].split(), cwd=work, env=env,
                               capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row, "survived", "wall-clock time-out, which is no kill"
