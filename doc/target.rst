@@ -118,11 +118,13 @@ in priority order.
 A bank that only one requester wants goes to it, so no bank is idle while
 a request waits for it, except for the hold and the pair rule below.
 
-*Pair rule.* When a flit accesses both words of an aligned 8-byte pair,
-their two banks are granted together or not at all. A 64-bit atomic reads
-both words in one cycle. A 64-bit value is therefore never seen half
-written. Words of different pairs may still be granted in different
-cycles.
+*Pair rule.* When a flit accesses both words of an aligned 8-byte pair
+with plain reads or writes, their two banks are granted together or not
+at all, and a held word holds its partner too. A 64-bit atomic reads both
+words in one cycle. A 64-bit value is therefore never seen half written.
+Words of different pairs may still be granted in different cycles. The
+rule covers own-rank flits in the local queue as well, but not local-port
+warps, whose lanes are 32-bit accesses granted bank by bank.
 
 *Waves.* A local warp is served in waves. In each cycle every bank takes
 the lowest pending lane that uses it. Lanes that read the same word are
@@ -139,7 +141,8 @@ and execute stages before it asks for banks, so the compare stays off the
 grant path. A held lane of a warp does not lead its bank in that cycle,
 and every lane on the same word is held alike, so lanes of one word still
 go in lane order. The write stage needs no compare, because its write
-takes the bank.
+takes the bank. An operation does not wait for an operation ahead on
+its word, since it takes that operation's result by forwarding.
 
 Remote share
 ------------
@@ -215,9 +218,19 @@ floating-point operation. The wait is at most two cycles. A
 floating-point operation behind an integer operation one ahead waits one
 cycle, because its alignment needs the old value in the correct stage.
 
+The operation waits in front of the read stage, at the head of its
+queue, and is not granted its banks until the floating-point operation
+has reached the write stage. It then takes the rounded result from the
+written register, with the same latency as holding it in the correct
+stage. Because it has read nothing while it waits, it never holds a stale
+operand, and operations on other words enter the pipeline meanwhile.
+
 Poison travels with a forwarded value. An operation that reads or takes a
 word with an uncorrectable error returns poison, writes nothing and
-passes the poison on, so the word stays uncorrectable in memory. A
+passes the poison on, so the word stays uncorrectable in memory. What a
+poisoned operation forwards is its own operand, word by word with the
+poison of each word, so a 32-bit operation on the good word of a poisoned
+64-bit operation still takes a good value and completes. A
 compare-and-swap whose compare fails writes nothing, unless its read
 corrected a word, in which case it writes the old value back.
 
@@ -240,6 +253,12 @@ the load and the scrub survives. The scrub's own read reports nothing.
 
 An uncorrectable error is reported once (``ErrUncorrected``). A load word
 or local lane returns zero data with its poison bit.
+
+``err_o`` carries one report per cycle. Uncorrectable errors go first,
+then errors found by the atomic pipeline, corrected errors, and refused
+flits and lanes. Its ``extra`` field counts the other errors of the same
+cycle that were not reported, saturating at 15. Every faulty word of a
+read counts as one error, and a refused flit or local warp counts as one.
 
 While ``ecc_inject_i.armed`` is set after the sweep, the next cycle with
 any bank write inverts data bit 0 (bits 0 and 1 with ``double_bit``) of
@@ -285,7 +304,8 @@ Testing
 
 ``make test-target`` builds the testbench in ``build/target/`` for the
 default build and for a 16-bank, 96 KiB build without ECC, and runs every
-test on each. A configuration variable on the command line builds that
+test on each. To run one test alone, pass its task name to the
+built simulator (``+test=test_pipe_pair_grant``). A configuration variable on the command line builds that
 configuration alone. The testbench keeps its own memory model, computes
 integer atomic results from the instruction definitions and floating-point
 results with the host's floating-point arithmetic through DPI-C.
@@ -337,6 +357,40 @@ results with the host's floating-point arithmetic through DPI-C.
        reads
    * - ``random_backpressure``
      - Random traffic on every queue with backpressure on both responses
+   * - ``pipe_fp_then_int``
+     - A floating-point operation, then an integer one on the same word
+       the next cycle. The integer operation returns the rounded result
+       and waits at most two cycles
+   * - ``pipe_held_operand``
+     - Integer add on the low word, FP add on the high word and a 64-bit
+       add on the pair, back to back. The 64-bit add returns both updated
+       words
+   * - ``pipe_poison_forward``
+     - Two integer adds in consecutive cycles on a word with a double-bit
+       error. Both return poison and the word stays uncorrectable
+   * - ``pipe_poison_per_word``
+     - A 64-bit add on a pair with a poisoned low word, then a 32-bit add
+       on the high word the next cycle. The first returns poison and
+       writes nothing, the second completes
+   * - ``pipe_same_address_hold``
+     - A local load of a word the cycle after an add on it, from the own
+       rank in program order and from a remote source at growing
+       distances. A load granted after the add returns the added value
+   * - ``pipe_pair_grant``
+     - A remote 64-bit load whose low bank is contended against an
+       own-rank 64-bit store on the pair. The load returns all old or all
+       new data, and the pair is seen held back while one bank is free
+   * - ``pipe_scrub_after_load``
+     - A local load corrects a word and an add reaches the word before its
+       scrub. The word ends with the add's result, and a later read finds
+       no error
+   * - ``msg_bulk_ack_order``
+     - The first flit of a two-flit copy is granted in part under bank
+       conflicts. The acknowledgment leaves only when both flits are in
+       the banks
+   * - ``error_count``
+     - Three faulty words in one read give one report whose ``extra``
+       field counts the other two
    * - ``reset_mid_traffic``
      - Reset during traffic, then zero memory and the first access after
        the sweep
@@ -376,6 +430,11 @@ remote flit, with local warps reading every bank in every cycle.
      - at most two cycles of wait per add
      - 55 cycles
      - 55 cycles
+   * - Wait of an integer operation right behind a floating-point one on
+       its word
+     - at most two cycles
+     - 2 cycles
+     - 2 cycles
    * - Local read warp, one lane per bank, request to response
      - one wave
      - 5 cycles
@@ -388,9 +447,8 @@ remote flit, with local warps reading every bank in every cycle.
 Known limitations
 =================
 
-* The target reports at most one error per cycle. When several errors
-  occur in one cycle, the most severe is reported and the others are
-  lost.
+* The target reports at most one error per cycle. The others of that
+  cycle are only counted in ``extra``, without their addresses.
 * At most one scrub is queued per cycle, and the scrub queue holds two.
   A corrected word that finds no room is not scrubbed, and its next read
   corrects and reports it again.

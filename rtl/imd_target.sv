@@ -217,6 +217,7 @@ module imd_target
   err_event_t                                                          read_uncorrectable_event;
   err_event_t                                                          read_corrected_event;
   err_event_t                                                          chosen_event;
+  int unsigned                                                         event_count;
 
   // Sweep every row of every bank to zero with good check bits
   if (Cfg.ecc) begin : g_zero_ecc
@@ -760,6 +761,14 @@ module imd_target
     end
   end
 
+  // Count every event of the cycle, so the log learns how many went unreported
+  always_comb begin
+    event_count = $countones(plain_read_q & bank_uncorrectable) + $countones(
+        plain_read_q & bank_corrected) + int'(atomic_event.valid) + int'(atomic_event.second) +
+        int'(flit_reject[OrderedQueue].valid) + int'(flit_reject[BulkQueue].valid) +
+        int'(flit_reject[OwnQueue].valid) + int'(warp_reject.valid);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_o <= '0;
@@ -769,6 +778,11 @@ module imd_target
       err_o.kind   <= chosen_event.kind;
       err_o.source <= chosen_event.source;
       err_o.offset <= chosen_event.offset;
+      if (event_count > ErrExtraMax) begin
+        err_o.extra <= 4'(ErrExtraMax);
+      end else if (event_count > 1) begin
+        err_o.extra <= 4'(event_count - 1);
+      end
     end
   end
 
@@ -818,14 +832,15 @@ module imd_target
     end
   end
 
-  // The bulk head has no response slot, and only the bulk head retires copies
+  // The bulk head has no response slot, only the bulk head retires copies, and a second faulty
+  // word is counted before the event is chosen
   logic unused_queue_outputs;
   assign unused_queue_outputs = ^{flit_slot_head[BulkQueue], flit_read_valid[BulkQueue],
                                   flit_read_words[BulkQueue], flit_group[BulkQueue],
                                   flit_slot[BulkQueue], flit_bulk[OrderedQueue],
                                   flit_bulk[OwnQueue], flit_source[BulkQueue],
                                   flit_source[OwnQueue], node_cfg_i.rank, node_cfg_i.size,
-                                  node_cfg_i.warps, node_cfg_i.rank_map};
+                                  node_cfg_i.warps, node_cfg_i.rank_map, chosen_event.second};
 
   assign idle_o = init_done && channel_count[ChannelOrdered] == '0
                   && channel_count[ChannelBulk] == '0 && local_count == '0
@@ -872,6 +887,8 @@ module imd_target
                    rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
       rsp_flit_o
   ));
+  extra_only_with_report_a :
+  assert property (@(posedge clk) disable iff (!rst_n) err_o.extra != '0 |-> err_o.valid);
   response_slot_reserved_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    flit_pop[OrderedQueue] |-> flit_slot_ready[OrderedQueue]);

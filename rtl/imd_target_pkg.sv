@@ -86,13 +86,16 @@ package imd_target_pkg;
     status_e          status;
   } bulk_retire_t;
 
-  // Error event before selection
+  // Error event before selection, with a mark for a second faulty word in it
   typedef struct packed {
     logic               valid;
+    logic               second;
     err_kind_e          kind;
     logic [SmW-1:0]     source;
     logic [OffsetW-1:0] offset;
   } err_event_t;
+
+  localparam int unsigned ErrExtraMax = 15;
 
   // Kinds of entries in the local queue, in acceptance order
   typedef enum logic [1:0] {

@@ -321,6 +321,90 @@ module imd_target_tb;
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Pipeline probes: they record when things happened, never what a result must be
+
+  // One operation entering the atomic pipeline
+  typedef struct {
+    int       cycle;
+    int       pair;
+    bit [1:0] words;
+    int       kind;
+    int       source;
+  } entry_t;
+
+  entry_t entries              [$];
+  int     fp_hold_cycles;
+  int     plain_hold_cycles;
+  int     pair_withheld_cycles;
+  int     bulk_partial_cycles;
+  int     lane0_grant_cycle;
+
+  // Log entries and count the cycles in which each named hazard was in force
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      if (dut.op_enter) begin
+        entries.push_back('{cycle, int'(dut.op_entering.pair), dut.op_entering.words,
+                          int'(dut.op_entering.kind), int'(dut.op_entering.source)});
+      end
+      if ((dut.u_arb.op_valid_i & ~dut.u_arb.eligible) != '0) begin
+        fp_hold_cycles++;
+      end
+      if ((dut.u_warp.held & dut.u_warp.pending) != '0
+          || (dut.g_flit[0].u_head.held_words & dut.g_flit[0].u_head.head_plain) != '0
+          || (dut.g_flit[2].u_head.held_words & dut.g_flit[2].u_head.head_plain) != '0) begin
+        plain_hold_cycles++;
+      end
+      for (int bank = 0; bank < Banks; bank += 2) begin
+        logic [1:0] want;
+        logic [1:0] pair;
+        logic [1:0] other;
+        want  = {dut.u_arb.plain_banks_i[0][bank+1], dut.u_arb.plain_banks_i[0][bank]};
+        pair  = {dut.u_arb.pair_banks_i[0][bank+1], dut.u_arb.pair_banks_i[0][bank]};
+        other = '0;
+        for (int half = 0; half < 2; half++) begin
+          other[half] = dut.bank_req[bank+half] && !dut.u_arb.plain_grant_o[0][bank+half];
+        end
+        // Both words wanted, one bank lost to another requester and the free one held back
+        if (want == 2'b11 && pair == 2'b11 && other != '0 && other != 2'b11
+            && {dut.u_arb.plain_grant_o[0][bank+1], dut.u_arb.plain_grant_o[0][bank]} == '0) begin
+          pair_withheld_cycles++;
+        end
+      end
+      if (dut.g_flit[1].u_head.granted_words != '0 && dut.g_flit[1].u_head.plain_next != '0) begin
+        bulk_partial_cycles++;
+      end
+      if (dut.u_warp.head_valid && dut.u_warp.granted[0]) begin
+        lane0_grant_cycle = cycle;
+      end
+    end
+  end
+
+  function automatic void clear_probes();
+    entries.delete();
+    fp_hold_cycles = 0;
+    plain_hold_cycles = 0;
+    pair_withheld_cycles = 0;
+    bulk_partial_cycles = 0;
+    lane0_grant_cycle = -1;
+  endfunction
+
+  // Entry cycle of the n-th operation on a word, or -1
+  function automatic int entry_cycle(int word, int nth = 0, int kind = -1);
+    int found;
+    found = 0;
+    foreach (entries[index]) begin
+      if (entries[index].pair == word / 2 && entries[index].words[word%2]
+          && (kind < 0 || entries[index].kind == kind)) begin
+        if (found == nth) begin
+          return entries[index].cycle;
+        end
+        found++;
+      end
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
   // Response checks
 
   function automatic int ack_key(int source, int copy);

@@ -1059,7 +1059,503 @@ task automatic test_reset_mid_traffic();
   end_test();
 endtask
 
+// ---------------------------------------------------------------------------------------------
+// Named cases of the atomic-pipeline model
+
+localparam int PipeBase = ScratchBase + 64;
+localparam bit [31:0] FpOneHalf = 32'h3fc0_0000;
+localparam bit [31:0] FpQuarter = 32'h3e80_0000;
+
+function automatic bit [FlitBits-1:0] word_data(int word, bit [31:0] value);
+  bit [FlitBits-1:0] data;
+  data = random_data();
+  data[32*(word%FlitWords)+:32] = value;
+  return data;
+endfunction
+
+// Set one word through the ordered queue and wait until it is written
+task automatic set_word(int word, bit [31:0] value);
+  store(StreamOrdered, remote_source(), word / FlitWords, 32'hf << (4 * (word % FlitWords)),
+        word_data(word, value));
+  drain();
+endtask
+
+// An integer operation right behind a floating-point one on the same word takes the rounded result
+task automatic test_pipe_fp_then_int();
+  amo_e fp_functions [$];
+  amo_e int_functions[$];
+  int   tag;
+  begin_test("pipe_fp_then_int");
+  start_traffic();
+  net_gap_percent = 0;
+  fp_functions = '{AmoFAdd, AmoHAdd2, AmoBAdd2, AmoFMin, AmoFMax, AmoFAdd};
+  int_functions = '{AmoAdd, AmoExch, AmoCas, AmoAdd, AmoXor, AmoAdd};
+  foreach (fp_functions[round]) begin
+    stream_e                stream;
+    int                     word;
+    int                     fp_entry;
+    int                     int_entry;
+    bit      [FlitBits-1:0] data;
+    stream = (round % 2 == 0) ? StreamOrdered : StreamOwn;
+    word   = (PipeBase + round) * FlitWords + round % FlitWords;
+    set_word(word, FpOneHalf);
+    clear_probes();
+    atomic(stream, stream == StreamOrdered ? remote_source() : NodeId, word / FlitWords,
+           fp_functions[round], 1'b0, 8'(1 << (word % FlitWords)), word_data(word, FpQuarter), 1'b0,
+           tag);
+    // The compare value comes from the model, which holds the floating-point result by now
+    data = word_data(word, int_functions[round] == AmoExch ? 32'h1234_5678 : 32'd1);
+    if (int_functions[round] == AmoCas) begin
+      data[32*(word%4)+:32] = memory[word];
+    end
+    atomic(stream, stream == StreamOrdered ? remote_source() : NodeId, word / FlitWords,
+           int_functions[round], 1'b0, 8'(1 << (word % FlitWords)), data, 1'b0, tag);
+    drain();
+    local_check_words(word, 1);
+    drain();
+    fp_entry  = entry_cycle(word, 0);
+    int_entry = entry_cycle(word, 1);
+    $display("  %s then %s: entries %0d cycles apart, %0d cycles held, word ends %h",
+             fp_functions[round].name(), int_functions[round].name(), int_entry - fp_entry,
+             fp_hold_cycles, memory[word]);
+    if (Cfg.fpamo) begin
+      if (fp_entry < 0 || int_entry < 0) begin
+        fail("an operation never entered the atomic pipeline");
+      end else if (int_entry - fp_entry > 3) begin
+        fail($sformatf("the integer operation waited %0d cycles", int_entry - fp_entry - 1));
+      end
+      if (round < 2 && fp_hold_cycles == 0) begin
+        fail("the integer operation was never offered while the FP result was not final");
+      end
+    end
+  end
+  end_test();
+endtask
+
+// Integer add on the low word, FP add on the high word, 64-bit add on the pair, back to back
+task automatic test_pipe_held_operand();
+  int tag;
+  begin_test("pipe_held_operand");
+  start_traffic();
+  net_gap_percent = 0;
+  for (int round = 0; round < 4; round++) begin
+    stream_e                stream;
+    int                     word;
+    int                     source;
+    bit      [FlitBits-1:0] data;
+    stream = (round % 2 == 0) ? StreamOrdered : StreamOwn;
+    source = (stream == StreamOrdered) ? remote_source() : NodeId;
+    word   = (PipeBase + 8 + round) * FlitWords + 2 * (round % 4);
+    set_word(word, 32'hffff_fff0 + 32'(round));
+    set_word(word + 1, FpOneHalf);
+    clear_probes();
+    atomic(stream, source, word / FlitWords, AmoAdd, 1'b0, 8'(1 << (word % FlitWords)), word_data(
+           word, 32'd7), 1'b0, tag);
+    atomic(stream, source, word / FlitWords, AmoFAdd, 1'b0, 8'(1 << (word % FlitWords + 1)),
+           word_data(word + 1, FpQuarter), 1'b0, tag);
+    data = random_data();
+    data[32*(word%FlitWords)+:64] = 64'h0000_0001_0000_0010;
+    atomic(stream, source, word / FlitWords, AmoAdd, 1'b1, 8'(1 << (word % FlitWords)), data, 1'b0,
+           tag);
+    drain();
+    local_check_words(word, 2);
+    drain();
+    $display("  round %0d: entries at %0d, %0d, %0d, %0d cycles held, pair ends %h_%h", round,
+             entry_cycle(word, 0), entry_cycle(word + 1, 0), entry_cycle(word, 1), fp_hold_cycles,
+             memory[word+1], memory[word]);
+    if (Cfg.fpamo && fp_hold_cycles == 0) begin
+      fail("the 64-bit add was never held behind the FP add");
+    end
+  end
+  end_test();
+endtask
+
+// Two integer adds right behind each other on a word with a double-bit error
+task automatic test_pipe_poison_forward();
+  int tag;
+  begin_test("pipe_poison_forward");
+  start_traffic();
+  net_gap_percent = 0;
+  err_log.delete();
+  for (int round = 0; round < 4; round++) begin
+    stream_e stream;
+    int      word;
+    int      gap;
+    stream = (round % 2 == 0) ? StreamOrdered : StreamOwn;
+    word   = (PipeBase + 16 + round) * FlitWords + round * 3 % FlitWords;
+    inject_on_word(word, 1'b1, 32'h0000_0100 + 32'(round));
+    clear_probes();
+    for (int index = 0; index < 2; index++) begin
+      atomic(stream, stream == StreamOrdered ? remote_source() : NodeId, word / FlitWords, AmoAdd,
+             1'b0, 8'(1 << (word % FlitWords)), word_data(word, 32'd1), 1'b0, tag);
+    end
+    drain();
+    gap = entry_cycle(word, 1) - entry_cycle(word, 0);
+    $display("  round %0d: adds entered %0d cycle(s) apart", round, gap);
+    if (gap != 1) begin
+      fail("the second add did not enter right behind the first");
+    end
+    // The word stays uncorrectable for a later load
+    load(StreamOrdered, remote_source(), word / FlitWords, 32'hf << (4 * (word % FlitWords)));
+    local_check_words(word, 1);
+    drain();
+  end
+  if (Cfg.ecc && count_errors(ErrUncorrected) == 0) begin
+    fail("no uncorrectable error reported");
+  end
+  end_test();
+endtask
+
+// 64-bit add on a pair whose low word is poisoned, then a 32-bit add on the good high word
+task automatic test_pipe_poison_per_word();
+  int tag;
+  begin_test("pipe_poison_per_word");
+  start_traffic();
+  net_gap_percent = 0;
+  for (int round = 0; round < 4; round++) begin
+    stream_e                stream;
+    int                     word;
+    int                     source;
+    int                     gap;
+    bit      [FlitBits-1:0] data;
+    stream = (round % 2 == 0) ? StreamOrdered : StreamOwn;
+    source = (stream == StreamOrdered) ? remote_source() : NodeId;
+    word   = (PipeBase + 24 + round) * FlitWords + 2 * round;
+    set_word(word + 1, 32'h0000_5000 + 32'(round));
+    inject_on_word(word, 1'b1, 32'h0000_0a00);
+    clear_probes();
+    data = random_data();
+    data[32*(word%FlitWords)+:64] = 64'h0000_0001_0000_0001;
+    atomic(stream, source, word / FlitWords, AmoAdd, 1'b1, 8'(1 << (word % FlitWords)), data, 1'b0,
+           tag);
+    atomic(stream, source, word / FlitWords, AmoAdd, 1'b0, 8'(1 << (word % FlitWords + 1)),
+           word_data(word + 1, 32'd1), 1'b0, tag);
+    drain();
+    local_check_words(word, 2);
+    drain();
+    gap = entry_cycle(word + 1, 1) - entry_cycle(word + 1, 0);
+    $display("  round %0d: the 32-bit add entered %0d cycle(s) after the 64-bit add", round, gap);
+    if (gap != 1) begin
+      fail("the 32-bit add did not enter right behind the 64-bit add");
+    end
+  end
+  end_test();
+endtask
+
+// A local load the cycle after an add on its word waits for the write-back
+task automatic test_pipe_same_address_hold();
+  int tag;
+  int held_rounds;
+  begin_test("pipe_same_address_hold");
+  start_traffic();
+  net_gap_percent = 0;
+  held_rounds = 0;
+  // Own-rank add then local load: program order through the local queue
+  for (int round = 0; round < 4; round++) begin
+    int word;
+    word = (PipeBase + 32 + round) * FlitWords + round;
+    set_word(word, 32'h0000_0040 * 32'(round + 1));
+    clear_probes();
+    atomic(StreamOwn, NodeId, word / FlitWords, AmoAdd, 1'b0, 8'(1 << (word % FlitWords)),
+           word_data(word, 32'd3), 1'b0, tag);
+    local_warp(1'b0, 32'h1, {Lanes{WordOffsetW'(word)}}, '0, '0);
+    drain();
+    $display("  own-rank round %0d: load held %0d cycles", round, plain_hold_cycles);
+    if (plain_hold_cycles == 0) begin
+      fail("the local load was never held");
+    end
+  end
+  // Remote add and local load at growing distances: the load returns the value of its own turn
+  for (int offset = 0; offset < 10; offset++) begin
+    int        word;
+    bit [31:0] initial_word;
+    bit [31:0] seen;
+    int        add_entry;
+    word = (PipeBase + 36 + offset) * FlitWords + offset % FlitWords;
+    set_word(word, 32'h0000_1000 + 32'(offset));
+    initial_word = memory[word];
+    clear_probes();
+    atomic(StreamOrdered, remote_source(), word / FlitWords, AmoAdd, 1'b0,
+           8'(1 << (word % FlitWords)), word_data(word, 32'd5), 1'b0, tag);
+    repeat (offset) @(negedge clk);
+    local_captured.delete();
+    local_warp(1'b0, 32'h1, {Lanes{WordOffsetW'(word)}}, '0, '0, 1'b1);
+    drain();
+    seen = local_captured[0].data[0];
+    add_entry = entry_cycle(word, 0);
+    $display("  remote offset %0d: add entered @%0d, load granted @%0d, held %0d, read %h", offset,
+             add_entry, lane0_grant_cycle, plain_hold_cycles, seen);
+    if (plain_hold_cycles != 0) begin
+      held_rounds++;
+    end
+    if (lane0_grant_cycle > add_entry && seen != initial_word + 32'd5) begin
+      fail($sformatf("load after the add read %h, expected %h", seen, initial_word + 32'd5));
+    end
+    if (lane0_grant_cycle < add_entry && seen != initial_word) begin
+      fail($sformatf("load before the add read %h, expected %h", seen, initial_word));
+    end
+    local_captured.delete();
+  end
+  if (held_rounds == 0) begin
+    fail("no remote round held the load");
+  end
+  end_test();
+endtask
+
+// Remote 64-bit load against a local 64-bit store on one pair, the load losing its low bank
+task automatic test_pipe_pair_grant();
+  int withheld;
+  begin_test("pipe_pair_grant");
+  reset_target();
+  wait_sweep();
+  start_traffic();
+  net_gap_percent = 0;
+  withheld = 0;
+  for (int round = 0; round < 12; round++) begin
+    int               sector;
+    int               word;
+    int               tag;
+    int               load_tag;
+    bit        [63:0] old_value;
+    bit        [63:0] new_value;
+    bit        [63:0] seen;
+    req_flit_t        flit;
+    sector = PipeBase + 48 + round;
+    word = sector * FlitWords + 2 * (round % 4);
+    old_value = {32'h0101_0000 + 32'(round), 32'h0202_0000 + 32'(round)};
+    new_value = {32'h0303_0000 + 32'(round), 32'h0404_0000 + 32'(round)};
+    remote_share = (round < 6) ? 5'd0 : 5'(4 * (1 + round % 2));
+    store(StreamOrdered, remote_source(), sector, 32'hff << (4 * (word % FlitWords)),
+          {FlitWords / 2{old_value}});
+    drain();
+    clear_probes();
+    // Local reads of other rows keep the low bank contended, ahead of the store in the local queue
+    begin
+      bit [Lanes-1:0][WordOffsetW-1:0] words;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        words[lane] = WordOffsetW'(word + Banks * (lane + 1));
+      end
+      for (int index = 0; index < 1 + round % 2; index++) begin
+        local_warp(1'b0, '1, words, '0, '0, 1'b1);
+      end
+    end
+    repeat (2 + round % 3) @(negedge clk);
+    take_tag(tag);
+    flit = new_flit(ReqLoad, remote_source(), sector, tag);
+    flit.byte_en = 32'hff << (4 * (word % FlitWords));
+    post(StreamOrdered, flit, expected_header(flit, StOk), 1'b1);
+    load_tag = tag;
+    repeat (round % 4) @(negedge clk);
+    take_tag(tag);
+    flit = new_flit(ReqStore, NodeId, sector, tag);
+    flit.byte_en = 32'hff << (4 * (word % FlitWords));
+    flit.data = {FlitWords / 2{new_value}};
+    post(StreamOwn, flit, expected_header(flit, StOk), 1'b0);
+    drain();
+    local_captured.delete();
+    seen = captured[load_tag].data[32*(word%FlitWords)+:64];
+    memory[word] = new_value[31:0];
+    memory[word+1] = new_value[63:32];
+    $display("  round %0d: load read %h, pair withheld %0d cycles", round, seen,
+             pair_withheld_cycles);
+    withheld += pair_withheld_cycles;
+    if (seen != old_value && seen != new_value) begin
+      fail($sformatf("torn 64-bit load %h (old %h, new %h)", seen, old_value, new_value));
+    end
+    local_check_words(word, 2);
+    drain();
+  end
+  if (withheld == 0) begin
+    fail("the load never lost its low bank while its high bank was free");
+  end
+  remote_share = 5'd4;
+  end_test();
+endtask
+
+// A local load corrects a word, and an add reaches it before the load's scrub
+task automatic test_pipe_scrub_after_load();
+  int tag;
+  int ahead_rounds;
+  begin_test("pipe_scrub_after_load");
+  start_traffic();
+  net_gap_percent = 0;
+  err_log.delete();
+  ahead_rounds = 0;
+  for (int round = 0; round < 8; round++) begin
+    int             word;
+    int             add_entry;
+    int             scrub_entry;
+    int             reports;
+    bit      [31:0] value;
+    stream_e        stream;
+    stream = (round < 4) ? StreamOwn : StreamOrdered;
+    word   = (PipeBase + 64 + round) * FlitWords + (round * 5) % FlitWords;
+    value  = 32'h00c0_0000 + 32'(round);
+    inject_on_word(word, 1'b0, value);
+    clear_probes();
+    local_captured.delete();
+    local_warp(1'b0, 32'h1, {Lanes{WordOffsetW'(word)}}, '0, '0, stream == StreamOrdered);
+    if (stream == StreamOrdered) begin
+      repeat (round - 4) @(negedge clk);
+    end
+    atomic(stream, stream == StreamOwn ? NodeId : remote_source(), word / FlitWords, AmoAdd, 1'b0,
+           8'(1 << (word % FlitWords)), word_data(word, 32'd9), 1'b0, tag);
+    drain();
+    if (stream == StreamOrdered) begin
+      // The load and the remote add meet in free order
+      if (local_captured[0].data[0] != value && local_captured[0].data[0] != value + 32'd9) begin
+        fail($sformatf("local load read %h", local_captured[0].data[0]));
+      end
+      local_captured.delete();
+    end
+    add_entry   = entry_cycle(word, 0, int'(imd_target_pkg::AopAmo));
+    scrub_entry = entry_cycle(word, 0, int'(imd_target_pkg::AopScrub));
+    if (add_entry >= 0 && (scrub_entry < 0 || scrub_entry > add_entry)) begin
+      ahead_rounds++;
+    end
+    // A second read sees the add's result and reports nothing new
+    reports = count_errors(ErrCorrected, word * 4);
+    load(StreamOrdered, remote_source(), word / FlitWords, '1);
+    local_check_words(word, 1);
+    drain();
+    $display("  round %0d: add entered @%0d, scrub @%0d, %0d correction report(s)", round,
+             add_entry, scrub_entry, reports);
+    if (Cfg.ecc && reports == 0) begin
+      fail("the correction was not reported");
+    end
+    if (count_errors(ErrCorrected, word * 4) != reports) begin
+      fail("a read after the add still found an error");
+    end
+  end
+  if (Cfg.ecc && ahead_rounds == 0) begin
+    fail("no add reached the word before its scrub");
+  end
+  end_test();
+endtask
+
+// A copy's first flit replays on bank conflicts while its last flit waits; the acknowledgment
+// leaves only after both have written
+task automatic test_msg_bulk_ack_order();
+  int source;
+  int partial;
+  begin_test("msg_bulk_ack_order");
+  reset_target();
+  wait_sweep();
+  start_traffic();
+  remote_share = 5'd0;
+  source = remote_source();
+  partial = 0;
+  for (int round = 0; round < 4; round++) begin
+    int first_sector;
+    int last_sector;
+    first_sector = BulkBase + 32 + 2 * Groups * round;
+    last_sector  = first_sector + 1;
+    peek_words.delete();
+    clear_probes();
+    // Local reads of other rows hold the low half of the first flit's banks
+    for (int index = 0; index < 6; index++) begin
+      bit [Lanes-1:0][WordOffsetW-1:0] words;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        words[lane] = WordOffsetW'((first_sector + Groups * (1 + lane % 8)) * FlitWords + lane % 4);
+      end
+      local_warp(1'b0, '1, words, '0, '0, 1'b1);
+    end
+    repeat (3) @(negedge clk);
+    bulk(source, round, first_sector, '1, random_data(), 1'b0);
+    bulk(source, round, last_sector, '1, random_data(), 1'b1);
+    for (int word = 0; word < 2 * FlitWords; word++) begin
+      peek_words.push_back(first_sector * FlitWords + word);
+    end
+    drain();
+    local_captured.delete();
+    $display("  round %0d: the first flit was granted in part in %0d cycles", round,
+             bulk_partial_cycles);
+    partial += bulk_partial_cycles;
+  end
+  if (partial == 0) begin
+    fail("no copy flit was granted in part");
+  end
+  if (peek_checks == 0) begin
+    fail("no acknowledgment was checked against the banks");
+  end
+  peek_words.delete();
+  remote_share = 5'd4;
+  end_test();
+endtask
+
+// Errors that meet in one cycle are reported once and counted in the extra field
+task automatic test_error_count();
+  int sector;
+  int reported;
+  int counted;
+  begin_test("error_count");
+  start_traffic();
+  sector = PipeBase + 80;
+  for (int word = 0; word < 3; word++) begin
+    inject_on_word(sector * FlitWords + 2 * word, word == 0, 32'h0000_7000 + 32'(word));
+  end
+  err_log.delete();
+  load(StreamOrdered, remote_source(), sector, '1);
+  drain();
+  reported = 0;
+  counted  = 0;
+  foreach (err_log[index]) begin
+    reported++;
+    counted += 1 + int'(err_log[index].extra);
+  end
+  $display("  %0d reports, %0d errors counted", reported, counted);
+  if (Cfg.ecc) begin
+    if (counted != 3) begin
+      fail($sformatf("%0d errors counted for 3 faulty words", counted));
+    end
+    if (count_errors(ErrUncorrected, sector * FlitWords * 4) != 1) begin
+      fail("the uncorrectable word was not the one reported");
+    end
+  end else if (reported != 0) begin
+    fail("errors reported without ECC");
+  end
+  // Repair the words whose scrub was dropped
+  store(StreamOrdered, remote_source(), sector, '1, random_data());
+  drain();
+  end_test();
+endtask
+
 task automatic run_all_tests();
+  string only;
+  // Run one test alone with +test=<task name>
+  if ($value$plusargs("test=%s", only)) begin
+    reset_target();
+    wait_sweep();
+    case (only)
+      "test_sweep": test_sweep();
+      "test_basic": test_basic();
+      "test_waves": test_waves();
+      "test_partial": test_partial();
+      "test_local_order": test_local_order();
+      "test_atomics": test_atomics();
+      "test_forwarding": test_forwarding();
+      "test_same_word_queues": test_same_word_queues();
+      "test_ecc": test_ecc();
+      "test_scrub_vs_store": test_scrub_vs_store();
+      "test_pair_atomicity": test_pair_atomicity();
+      "test_bulk_ack": test_bulk_ack();
+      "test_refusals": test_refusals();
+      "test_remote_share": test_remote_share();
+      "test_random": test_random();
+      "test_pipe_fp_then_int": test_pipe_fp_then_int();
+      "test_pipe_held_operand": test_pipe_held_operand();
+      "test_pipe_poison_forward": test_pipe_poison_forward();
+      "test_pipe_poison_per_word": test_pipe_poison_per_word();
+      "test_pipe_same_address_hold": test_pipe_same_address_hold();
+      "test_pipe_pair_grant": test_pipe_pair_grant();
+      "test_pipe_scrub_after_load": test_pipe_scrub_after_load();
+      "test_msg_bulk_ack_order": test_msg_bulk_ack_order();
+      "test_error_count": test_error_count();
+      "test_reset_mid_traffic": test_reset_mid_traffic();
+      default: $fatal(1, "no test named %s", only);
+    endcase
+    return;
+  end
   test_sweep();
   test_basic();
   test_waves();
@@ -1075,5 +1571,14 @@ task automatic run_all_tests();
   test_refusals();
   test_remote_share();
   test_random();
+  test_pipe_fp_then_int();
+  test_pipe_held_operand();
+  test_pipe_poison_forward();
+  test_pipe_poison_per_word();
+  test_pipe_same_address_hold();
+  test_pipe_pair_grant();
+  test_pipe_scrub_after_load();
+  test_msg_bulk_ack_order();
+  test_error_count();
   test_reset_mid_traffic();
 endtask
