@@ -143,7 +143,7 @@ def run_one(row, timeout):
     except subprocess.TimeoutExpired:
         return row, "survived", "wall-clock time-out, which is no kill"
     output = test.stdout + test.stderr
-    if "%Error" in output and "FAIL" not in output:
+    if re.search(r"FAIL .*\(build|did not build|build failed", output):
         return row, "nobuild", "test build failed"
     if test.returncode != 0:
         return row, "killed", ""
