@@ -44,13 +44,14 @@ include model/model.mk
 include dv/mutants/mutants.mk
 
 # Lint every shipped build with Verilator and slang
-lint:
-	@set -e; for b in $(SHIPPED_BUILDS); do \
-	  echo "lint: verilator $$b"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/build_$$b.f --top-module imd_top; \
-	  echo "lint: slang $$b"; \
-	  slang -q -f rtl/build_$$b.f --top imd_top; \
-	done; echo "PASS lint"
+lint: $(addprefix lint-,$(SHIPPED_BUILDS))
+	@echo "PASS lint"
+
+lint-%:
+	@echo "lint: verilator and slang on build $*"
+	@$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/build_$*.f --top-module imd_top \
+	  && slang -q -f rtl/build_$*.f --top imd_top \
+	  && echo "PASS lint-$*" || { echo "FAIL lint-$*"; exit 1; }
 
 # Elaborate in Yosys and refuse latches, loops, undriven and multiply driven nets
 ELAB_BUILDS := default 4sm_64k
@@ -71,13 +72,9 @@ test: test-units test-top
 
 test-units: test-router test-target test-alu test-ctrl
 
-# Run every CI stage, even after one fails, and fail at the end
-CI_STAGES := lint elab test mutants
+# Run every CI stage in one parallel make, keeping on past a failure
 ci:
-	@failed=0; for stage in $(CI_STAGES); do \
-	  echo "ci: make $$stage"; \
-	  $(MAKE) --no-print-directory -k -j$(JOBS) $$stage || { echo "ci: stage $$stage failed"; failed=1; }; \
-	done; exit $$failed
+	@$(MAKE) --no-print-directory -k -j$(JOBS) lint elab test mutants
 
 clean:
 	rm -rf $(BUILD)

@@ -10,9 +10,17 @@ failing case, its severity, the fix the architecture now carries and the
 test or run that covers it. Rows 18 to 22 come from a second review of
 the fixed plan.
 
+In the last column, top-level tests are named as in the test list of
+``make test-top``, target tests as ``make test-target`` prints them, and
+control cases by the part of ``make test-ctrl`` that runs them. A
+protocol-model entry names the model and the rule of ``make model`` that
+the row depends on. The model checks the design with the rule in force
+and shows the failure with it turned off. A row whose feature is not
+built yet says so.
+
 .. list-table::
    :header-rows: 1
-   :widths: 4 40 8 32 16
+   :widths: 4 34 7 29 26
 
    * - No.
      - Failing case
@@ -29,7 +37,8 @@ the fixed plan.
      - A release enters an epoch only when every counter of that epoch is
        zero, and completes when the epoch it left has drained for its
        scope.
-     - Not yet covered
+     - ``make model``: message model, release epoch rule. Top level not
+       yet covered (fences not built)
    * - 2
      - A local-port store to D waits behind bank conflicts in the local
        queue. ``cbar.arrive.release`` completes because no DSM counter
@@ -38,7 +47,9 @@ the fixed plan.
      - High
      - Local-port writes count against the own rank in the current epoch
        until they are performed, so a release covers them.
-     - Not yet covered
+     - ``make model``: message model, rule that local-port and own-rank
+       writes count against the own rank. Top level not yet covered
+       (fences and cluster barrier not built)
    * - 3
      - A ``dsm.st`` to the own rank crosses the network while a later
        local load of the same word reaches the bank first. In the same
@@ -49,7 +60,10 @@ the fixed plan.
        local port waits while an own-rank flit is between the ports, the
        SM presents each warp's requests across both ports in program
        order, and bulk source reads also pass through the local queue.
-     - Not yet covered
+     - ``local_order``, ``target_local_queue_order``,
+       ``target_pipe_same_address_hold``. ``make model``: message model,
+       bulk reads through the local queue. The own-rank expect and the
+       bulk read are not yet covered (features not built)
    * - 4
      - A 64-bit CAS on four lanes of one sector needs 64 bytes of compare
        and swap values, which do not fit a 32-byte flit.
@@ -57,7 +71,8 @@ the fixed plan.
      - A CAS flit covers one 16-byte half-sector, with the compare values
        in the low 16 bytes of the payload and the swap values in the high
        16.
-     - Not yet covered
+     - ``atomics`` (CAS over whole sectors, 32 and 64 bits, own and remote
+       rank), ``target_atomics``
    * - 5
      - A bulk copy to rank 1 is followed by a cluster release and a flag
        store. The peer sees the flag, acquires and reads rank 1 while the
@@ -66,7 +81,8 @@ the fixed plan.
      - Medium
      - A copy counts once per destination and epoch until that
        destination acknowledges it.
-     - Not yet covered
+     - ``make model``: message model, bulk copies counted per destination.
+       Top level not yet covered (bulk copies and fences not built)
    * - 6
      - 32 lanes of ``atom.add`` hit one word that has a double-bit error.
        Lane 0 returns poison, but lane 1 takes the forwarded value made
@@ -76,7 +92,9 @@ the fixed plan.
      - Poison travels with a forwarded value. An operation that consumes
        poison returns poison and writes nothing, so the word stays
        uncorrectable.
-     - Not yet covered
+     - ``ecc``, ``target_ecc_scrub_poison``, ``target_pipe_poison_forward``,
+       ``target_pipe_poison_per_word``. ``make model``: pipeline model,
+       poison rule
    * - 7
      - A barrier word takes a double-bit error while a warp is parked on
        it. Every posted decrement fails without a trace, the phase never
@@ -85,16 +103,21 @@ the fixed plan.
      - An uncorrectable error on a barrier wakes every warp parked on it
        with poison and is logged. Parked waits have their own watchdog
        limit.
-     - Not yet covered
+     - ``make model``: message model, poison wake rule, and pipeline model,
+       barrier mix. Top level not yet covered (transaction barriers and
+       watchdog not built)
    * - 8
      - A multicast copy goes to ranks 4 and 5, and rank 5 exits with half
        a packet landed. The remaining flits fail one by one, and the
        source completes the copy too early or never.
      - High
      - Bulk flits get no responses of their own. Each destination sends
-       one acknowledgment per copy when its last flit lands, carrying an
-       error bit kept per source and copy.
-     - Not yet covered
+       one acknowledgment per copy when its last flit lands, carrying the
+       first failing status kept per source and copy.
+     - ``target_bulk_ack_order`` (first error in the acknowledgment).
+       ``make model``: message model, bulk acknowledgment and exit rules.
+       Top level not yet covered (bulk copies, multicast and exit not
+       built)
    * - 9
      - With 64 KiB per SM, a store to offset 0x18000 loses its high
        address bits and overwrites the tile at 0x8000.
@@ -102,7 +125,9 @@ the fixed plan.
      - Out-of-range and misaligned accesses get their own lane statuses,
        checked at the request agent and the bulk engine and again at the
        target, which then writes nothing.
-     - Not yet covered
+     - ``errors`` in every configuration, including 64 and 96 KiB,
+       ``target_refusals``. Bulk copies and barrier offsets not
+       yet covered (features not built)
    * - 10
      - A corrected error occupies the only full error record, so the
        address of a later uncorrectable error is lost. Corrected data is
@@ -110,13 +135,14 @@ the fixed plan.
      - Medium
      - An uncorrectable error replaces a held corrected record. A
        corrected word is scrubbed by writing it back.
-     - Not yet covered
+     - ``ecc``, ``make test-ctrl`` (error log), ``target_ecc_scrub_poison``,
+       ``target_pipe_scrub_after_load``
    * - 11
      - A new cluster id is launched onto an SM that still runs another
        cluster's block, overwrites its rank map and breaks isolation.
      - Medium
      - A launch onto any live SM is refused and logged.
-     - Not yet covered
+     - ``launch``, ``make test-ctrl`` (launch and refusals)
    * - 12
      - Local warps use all 32 banks every other cycle. Fixed
        remote-priority cycles can fall where local is idle, so remote
@@ -127,7 +153,8 @@ the fixed plan.
        is corrected by row 22). Local lanes displaced by remote join the
        next wave. A lookahead of one entry on different words follows if
        measurement still falls short.
-     - Not yet covered
+     - ``alltoall`` (fails, worst SM 72.1%), ``permutation``, ``share``,
+       ``target_remote_share``
    * - 13
      - One acknowledgment per packet and destination makes a 64 KiB
        multicast to 15 ranks send 7,680 acknowledgments to one response
@@ -135,7 +162,7 @@ the fixed plan.
        responses.
      - Medium
      - One acknowledgment per copy and destination (row 8).
-     - Not yet covered
+     - Not yet covered (bulk copies and multicast not built)
    * - 14
      - Every bulk flit with a barrier offset becomes a 64-bit
        read-modify-write with write-back priority on the barrier's banks,
@@ -143,7 +170,7 @@ the fixed plan.
      - Medium
      - The barrier engine combines consecutive byte counts for one
        barrier into one update, at least one per 128-byte packet.
-     - Not yet covered
+     - Not yet covered (transaction barriers and bulk copies not built)
    * - 15
      - An FP32 add needs about 3.4 ns of logic. The execute stage gives
        about 1.7 ns, and execute with write-back about 2.9 ns.
@@ -151,7 +178,8 @@ the fixed plan.
      - The FP add spans the correction, execute and write-back stages
        with a stated budget per stage. A dependent operation on the same
        word waits for the final result.
-     - Not yet covered
+     - Not yet covered (``make synth`` is not built). The same-word wait is
+       covered under row 17
    * - 16
      - Each parked ``cbar.wait`` completes with a beat of its own. With 16
        warps per block the last release leaves after 27 cycles, above
@@ -159,7 +187,8 @@ the fixed plan.
      - Medium
      - One release beat carries a mask of every warp it releases, and
        barrier wakes do the same.
-     - Not yet covered
+     - Not yet covered (cluster barrier and transaction barriers not
+       built)
    * - 17
      - With the FP add split over stages, an integer ``exch`` or ``cas``
        right behind an FP add on the same word forwards an unfinished
@@ -167,7 +196,9 @@ the fixed plan.
      - Medium
      - The same-word interlock covers every operation that depends on an
        FP result that is not yet final (row 15).
-     - Not yet covered
+     - ``target_pipe_fp_then_int``, ``target_pipe_held_operand``,
+       ``target_forwarding``. ``make model``: pipeline model, FP hold
+       rule
    * - 18
      - The last flit of a bulk copy is written while an earlier flit of
        the same copy still replays a bank conflict. The acknowledgment
@@ -176,7 +207,9 @@ the fixed plan.
      - High
      - The target sends a copy's acknowledgment only after every earlier
        bulk flit from that source has written all its words.
-     - Not yet covered
+     - ``target_msg_bulk_ack_order``, ``target_bulk_ack_order``.
+       ``make model``: message model, in-order bulk retirement rule. Top
+       level not yet covered (bulk engine not built)
    * - 19
      - A load corrects a single-bit error in a word and keeps the
        corrected value for the write-back. A store from another source to
@@ -184,9 +217,13 @@ the fixed plan.
        value over it.
      - High
      - The scrub reads the word again in the atomic pipeline under the
-       same-address hold and never writes a value captured earlier. It
-       may be dropped when the word has been overwritten.
-     - Not yet covered
+       same-address hold, writes only if its own read needed correction,
+       and never writes a value captured earlier. A scrub that finds the
+       queue full is dropped, and the next read corrects and reports the
+       word again.
+     - ``ecc`` (scrub against a newer store and against the owner's local
+       write), ``target_scrub_vs_store``, ``target_pipe_scrub_after_load``.
+       ``make model``: pipeline model, scrub rule
    * - 20
      - A remote 64-bit store is granted the bank of its low word while
        the write-back takes the bank of its high word. An own-rank 64-bit
@@ -195,7 +232,9 @@ the fixed plan.
      - High
      - The two banks of an aligned 8-byte pair are granted together or
        not at all whenever one flit or atomic accesses both words.
-     - Not yet covered
+       Local-port lanes are 32-bit accesses and are granted per word.
+     - ``conflicts``, ``target_pair_atomicity``, ``target_pipe_pair_grant``.
+       ``make model``: pipeline model, pair-grant rule
    * - 21
      - A block exits as soon as its node and target are idle, while a
        peer's CAS is still in the request network and a multicast copy
@@ -203,11 +242,13 @@ the fixed plan.
        the exit, then fail, although a block may not exit while inbound
        accesses to its memory are unserved.
      - High
-     - Once the node is quiet, every source holds new requests to that
-       SM, requests already sent and copies already begun are served,
-       and only then does the target become exited, after which the held
-       requests fail with the exited status.
-     - Not yet covered
+     - Once the node is quiet, every source holds new requests and copies
+       not yet begun toward that SM. Requests already sent and copies
+       already begun are served. The target becomes exited only when no
+       source has anything outstanding toward it and its ingress queues
+       are empty, and the held requests then fail with the exited status.
+     - ``make model``: message model, exit rule. Top level not yet covered
+       (exit not built)
    * - 22
      - The deficit is charged only on contended bank cycles. A remote
        flit needs 8 banks while local traffic wants all 32, so contention
@@ -219,4 +260,4 @@ the fixed plan.
        toward the total, and remote wins contended banks while its
        granted bank cycles are below its share of that total. A bank that
        only one side wants still goes to it.
-     - Not yet covered
+     - ``share``, ``target_remote_share``

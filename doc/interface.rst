@@ -206,8 +206,11 @@ acknowledge rises. It then lowers the request, and the responder lowers
 the acknowledge. A new request may rise only after the acknowledge has
 fallen. Either side may take any number of cycles at each step.
 
-The APB port follows APB4. ``pready_o`` is high whenever the control unit
-is out of reset, so every access completes in its first access cycle.
+The APB port follows APB4. ``pready_o`` is low during reset and in the
+first cycle after the internal reset is released, so an access whose
+access phase falls in that cycle waits one cycle. At every other time
+``pready_o`` is high, and every access completes in its first access
+cycle.
 
 Warp instructions
 =================
@@ -544,6 +547,14 @@ No exception flags are reported. A floating-point function with ``size``
 3, or in a build without ``FPAMO``, fails every active lane with
 ``StUnsupported``.
 
+A target performs one 32-bit or 64-bit atomic lane per cycle, and an
+integer atomic right behind another on the same word does not wait. An
+atomic that needs the result of a floating-point atomic ahead of it on
+the same word waits at the head of its queue until that atomic reaches
+write-back, at most two cycles. A load or store of a word waits in the
+same way for any atomic ahead of it on that word. Requests on other
+words keep entering meanwhile.
+
 Lane statuses
 -------------
 
@@ -702,14 +713,19 @@ SM's own memory go through the issue port with the SM's own rank.
 
 Every request gets exactly one response, in request order, writes
 included. A write response carries zero data. A lane that is inactive,
-out of range or poisoned returns zero data. Where two lanes of one write
-enable the same byte, the higher lane's byte is written. The local port
-does not check the live state, because the memory is the SM's own.
+out of range or poisoned returns zero data. The local port does not
+check the live state, because the memory is the SM's own.
 
-A lane that writes only part of a word into a word with an uncorrectable
-error writes nothing and sets its ``poison`` bit, and the word stays
-uncorrectable. A lane that writes all four bytes replaces such a word
-with good ECC.
+Lanes of one write that meet on one word are merged byte by byte, the
+higher lane winning where both enable a byte, and the merged bytes are
+written in one bank cycle. No access ever sees the bytes of one such
+lane without those of the other. Each lane is a 32-bit access, so lanes
+on the two words of an 8-byte pair may be performed in different cycles.
+
+A write that enables only part of a word with an uncorrectable error
+writes nothing, and every lane that writes the word sets its ``poison``
+bit, so the word stays uncorrectable. A write that enables all four bytes
+of such a word replaces it with good ECC.
 
 Ordering between the local port and the issue port is given under
 `Ordering`_.
@@ -718,14 +734,22 @@ Registers
 =========
 
 The control unit is an APB4 slave with 32-bit data and a 12-bit byte
-address. An address whose bits 1:0 are not zero is unmapped. There are
-no wait states.
+address. An address whose bits 1:0 are not zero is unmapped. Apart from
+the first cycle after reset (see `Handshakes`_), there are no wait
+states.
+
+Every access is sampled in its setup phase. The read data, ``pslverr_o``
+and the decision whether a launch is refused reflect the state in that
+cycle, and a write takes effect at the end of its access phase. You must
+hold the address, write data and strobes stable through the access
+phase, as APB requires.
+
 ``pslverr_o`` is asserted in the access phase of an access to an
 unmapped address, a write to a read-only register, or a read of a
 write-only register. Such a write has no effect and such a read returns
-zero. ``pstrb_i`` selects the bytes written on read-write registers and
-is ignored on ``LAUNCH`` and ``ERR_STATUS``. ``pprot_i`` is ignored.
-Reserved bits read as zero.
+zero. ``pstrb_i`` selects the bytes written on read-write registers only.
+A write to ``LAUNCH`` or ``ERR_STATUS`` acts whatever the strobes.
+``pprot_i`` is ignored. Reserved bits read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -880,8 +904,8 @@ Register fields
      - Bit 16+\ *s* is set once SM *s* has finished its sweep
    * - ``REMOTE_SHARE``
      - 4:0
-     - Remote share in sixteenths, 0 to 16. Values above 16 act as 16
-       and read back as written
+     - Remote share in sixteenths, 0 to 16. The field reads back as
+       written, and the targets use values above 16 as 16
    * - ``ECC_INJECT``
      - 3:0
      - Target SM
@@ -890,8 +914,9 @@ Register fields
      - 1 flips two bits, 0 flips one
    * -
      - 31
-     - Armed. Write 1 to arm. The bit reads 1 until the next bank write
-       of the target SM has taken the fault, then 0. Writing 0 disarms
+     - Armed. Write 1 to arm and 0 to disarm. The bit reads 1 until the
+       next bank write of the target SM has taken the fault, then 0 (see
+       `ECC and fault injection`_)
    * - ``LAUNCH``
      - 7:0
      - Cluster id to launch
@@ -907,10 +932,12 @@ Register fields
        overflow and ``CE_COUNT``)
    * -
      - 1
-     - Overflow, at least one error arrived after the first
+     - Overflow, set while ``ERR_COUNT`` is not zero. Writing it does
+       nothing
    * -
      - 2
-     - The held record is an uncorrectable ECC error
+     - The held record is an uncorrectable ECC error. Writing it does
+       nothing
    * - ``ERR_INFO``
      - 2:0
      - Kind, see `Error log`_
@@ -986,27 +1013,33 @@ when any of these holds:
 
 A refused launch changes nothing except ``LAUNCH_STATUS`` and the error
 log, where it is logged with kind 5, the cluster id in ``ERR_OFFSET`` and
-as reporting SM the lowest-numbered SM that meets one of the conditions
-(0 when no SM is marked). A successful launch loads each member's cluster
-id, rank, size, warp count and rank map into its node, makes it live and
-clears its bit 31. Once a read of ``LAUNCH_STATUS`` shows the launch,
-every member serves requests.
+source SM 0. Its reporting SM is the lowest-numbered live SM that is
+marked for *X* or already has cluster id *X*, or SM 0 when there is none,
+which happens only when no SM is marked. A successful launch loads each
+member's cluster id, rank, size, warp count and rank map into its node,
+makes it live and clears its bit 31. The launch or refusal takes effect
+when the write to ``LAUNCH`` completes, so once a read of
+``LAUNCH_STATUS`` shows the launch, every member serves requests.
 
 The members of one launch must agree on the size and the rank map, their
 ranks must differ and be below the size, and the size must equal the
 number of members. The fabric does not check this.
 
 A block leaves the live state only by reset or through the block-exit
-port (see `Block exit`_).
+port (see `Block exit`_). An exit clears only the live bit, and
+``BLOCK_STATE`` keeps showing the cluster id and rank of the block that
+exited. Only a live SM counts for the refusal rules above.
 
 Error log
 ---------
 
 The first error is held in full in ``ERR_INFO`` and ``ERR_OFFSET``, and
-``ERR_STATUS`` bit 0 is set. Each later error increments ``ERR_COUNT``
-and sets the overflow bit. An uncorrectable ECC error replaces a held
-corrected-error record, and the replaced record is counted. Every
-corrected error increments ``CE_COUNT``, whether it is held or counted.
+``ERR_STATUS`` bit 0 is set. Each later error increments ``ERR_COUNT``,
+which sets the overflow bit. An uncorrectable ECC error replaces a held
+corrected-error record, and the replaced record is counted. A held
+record of any other kind stays until the log is cleared. Every corrected
+error increments ``CE_COUNT``, whether it is held or counted, within the
+limit given below for errors that meet in one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1055,19 +1088,44 @@ corrected error increments ``CE_COUNT``, whether it is held or counted.
      - Byte offset of the flit's sector in the responding SM's memory, or
        of the lowest failing lane
 
-An error is reported once per failing flit, once per ECC error on a word
-read, and once per local request with range errors. A posted store or
-barrier update that fails at its target is therefore reported twice,
-with kind 3 or 4 by the target and kind 7 by the issuer. A posted
-instruction with lanes that fail the issue checks is reported once with
-kind 7. The read inside a scrub does not report again.
+An error is reported once per failing flit, once per faulty word that a
+read finds, and once per local request with range errors. A posted store
+or barrier update that fails at its target with ``StExited`` or
+``StRange`` is therefore reported twice, with kind 3 or 4 by the target
+and kind 7 by the issuer. One that the target answers with
+``StUnsupported`` is reported once, with kind 7. A posted instruction
+with lanes that fail the issue checks is reported once with kind 7, for
+its lowest failing lane, however many flits it would have sent. The read
+inside a scrub reports nothing.
 
-When several errors arrive in one cycle, the one that may take the record
-is chosen in this order: an uncorrectable ECC error first, then the
-lowest-numbered SM, and within one SM the target before the issuing side.
-The others are counted. A write of 1 to ``ERR_STATUS`` bit 0 takes effect
-before an error that arrives in the same cycle, which is then held as the
-first record of the new log.
+Each target raises at most one report per cycle. When several errors
+occur at one target in the same cycle, it reports the first in this
+order and counts the others in that report:
+
+#. an uncorrectable error found by a load or a local read,
+#. an error found by an atomic or a sub-word merge,
+#. a corrected error found by a load or a local read,
+#. a refused flit from the ordered queue, then the bulk queue, then the
+   SM's own rank,
+#. a local request with range errors.
+
+Among the words of one read, the lowest-numbered bank comes first. Each
+faulty word counts as one error, and so does each refused flit or local
+request. ``ERR_COUNT`` counts the unreported errors like any error after
+the first, up to 15 per report. ``CE_COUNT`` counts them only when the
+reported error is a corrected one, so ``CE_COUNT`` is exact only while
+at most one error occurs per node and cycle.
+
+The log takes the reports of one cycle one at a time in this order: by
+SM, lowest first, within one SM the target before the request agent, and
+a launch refusal last. Each report is held or counted by the rules
+above, so an uncorrectable error also beats a corrected one of the same
+cycle. A node report appears in the registers 3 cycles after the node
+raises it, which means that an access whose setup phase comes 3 or more
+cycles later reads it. A clear of the log and a launch refusal take
+effect when their write completes. A report raised in the cycle before
+the setup phase of the clearing write, or later, survives the clear and
+may become the first record of the new log.
 
 Reset and initialization
 ========================
@@ -1117,7 +1175,8 @@ node's sweep has ended, its ``issue_ready_o`` and ``lmem_req_ready_o``
 stay low and it takes no request from other nodes. Requests aimed at a
 sweeping node wait in the network until the sweep has ended.
 ``wrsp_valid_o`` and ``lmem_rsp_valid_o`` are low during reset. The APB
-port accepts accesses as soon as the internal reset is released, so you
+port serves accesses from the first cycle after the internal reset is
+released, with one wait cycle in that cycle (see `Handshakes`_), so you
 can poll ``STATUS`` during the sweep. Take the first cycle in which a
 ready is high as the end of reset on that port, rather than counting
 cycles.
@@ -1127,18 +1186,31 @@ ECC and fault injection
 
 With ``ECC`` built, every 32-bit word is stored with a 7-bit SECDED code.
 A single-bit error is corrected on every read, logged with kind 1 and
-counted in ``CE_COUNT``. Every access that corrects a word also leaves it
-corrected in memory (the scrub). The scrub is a fresh read-modify-write of
-the word, so it never overwrites a value written after the correcting
-read. It is performed before any later access to that word that is
-accepted after the correcting access has returned its response.
+counted in ``CE_COUNT``. An atomic or sub-word merge that corrects a word
+writes the corrected word back with its own write. This includes a
+compare-and-swap whose compare fails, which writes the corrected old
+value back.
+
+A load or local read that corrects a word queues a scrub. The scrub is a
+fresh read-modify-write of the word, under the same rules as an atomic,
+that reads the word again and writes it only if its own read needed
+correction. It therefore never overwrites a value written after the
+correcting read, and its read reports nothing. Each target queues at
+most one scrub per cycle, for the lowest-numbered bank corrected in that
+cycle, and holds two. A scrub that finds the queue full is dropped, and
+the word stays correctable in memory until a later read corrects it and
+reports it again. A correctable error can therefore be reported more
+than once, and so can one that is read again before its scrub has run.
 
 An uncorrectable error poisons what read the word and is logged with kind
 2. A load lane or local read lane gets ``StPoison`` or its ``poison`` bit
-and zero data. An atomic lane that reads the word returns ``StPoison``
-and writes nothing, and so does every atomic on the same word that takes
-its value, so the word stays uncorrectable in memory. A full-word write
-replaces the word with good ECC.
+and zero data. An atomic lane that reads a poisoned word returns
+``StPoison`` and writes neither of its words, so the word stays
+uncorrectable in memory and every later atomic on it returns
+``StPoison`` as well. A 64-bit atomic with one poisoned word leaves the
+other word as it was, so a 32-bit atomic on that good word, even right
+behind it, finds the previous value and completes normally. A full-word
+write replaces the word with good ECC.
 
 ``ECC_INJECT`` places one fault. While armed, the next bank write cycle
 of the target SM after its sweep stores the word of the lowest-numbered
@@ -1146,12 +1218,19 @@ bank written in that cycle with data bit 0 inverted, and also bit 1 when
 bit 8 is set. Bank writes include full-word stores, sub-word merges,
 local writes, atomic write-backs and scrubs. Then the arm bit clears. To
 know which word takes the fault, arm the register and then write exactly
-one word of that SM. The arm never clears for a target SM at or past
-``CLUSTER_SMS``.
+one word of that SM.
+
+A write to ``ECC_INJECT`` changes only the bytes its strobes select. A
+write whose byte 3 is enabled sets or clears the arm from bit 31, and
+re-arms with the new fields even while armed or while a fault is being
+taken. A write without byte 3 keeps the arm, and a fault taken in the
+cycle such a write completes still clears it. An SM number at or past
+``CLUSTER_SMS`` can be armed and then reads back with bit 31 set, but
+it injects nothing, and the arm stays until you clear it.
 
 Without ``ECC`` the banks store 32 bits, nothing is poisoned or
-corrected, kinds 1 and 2 never occur, and ``ECC_INJECT`` reads zero and
-ignores writes.
+corrected, and kinds 1 and 2 never occur. ``ECC_INJECT`` then reads zero
+and ignores writes, without ``pslverr_o``.
 
 Ordering
 ========
@@ -1237,6 +1316,9 @@ each aligned 8-byte pair it covers.
      - Outcome
    * - Two lanes of one store write one byte
      - The higher lane's byte is written
+   * - Two lanes of one local write meet on one word
+     - Merged byte by byte, the higher lane winning, and written in one
+       bank cycle
    * - Two lanes of one load read one word
      - Both get the same value from one read
    * - Two lanes of one atomic on one word
@@ -1245,9 +1327,10 @@ each aligned 8-byte pair it covers.
      - Order free. Each access is indivisible per word
    * - 8-byte or larger accesses from different SMs overlap
      - Order free per aligned 8-byte pair. Both words of a pair that one
-       access covers are read or written in the same cycle, so a 64-bit
-       value is never torn. A 16-byte or wider access may interleave with
-       another at the pair boundary
+       flit (remote or own-rank) or one atomic covers are read or written
+       in the same cycle, so a 64-bit value is never torn. A 16-byte or
+       wider access may interleave with another at the pair boundary.
+       Local-port lanes are 32-bit accesses, performed word by word
    * - Sub-word stores from different sources to different bytes of one
        word
      - Both sets of bytes are written
@@ -1266,8 +1349,8 @@ each aligned 8-byte pair it covers.
      - Performed in acceptance order, so a load after a store returns the
        stored value
    * - A correcting read and a newer write to the same word
-     - The newer write survives, the scrub never writes back a stale
-       value
+     - The newer write survives. The scrub reads the word again and never
+       writes back a stale value
    * - Barrier updates from several sources on one barrier
      - Each is an indivisible 64-bit update in free order. A store's or
        bulk flit's data is performed before its byte count is taken off
@@ -1415,6 +1498,24 @@ A device-scope release raises ``l1_drain_req_o`` and completes after
 ``l1_inv_req_o`` and ``l1_inv_ack_i``. One handshake may serve several
 fences pending at once.
 
+Every write, atomic and barrier update carries the SM's current fence
+epoch in its flit, and its acknowledgment returns it. The node counts
+the writes in flight per destination and epoch:
+
+* a write, atomic or barrier update to another rank from when it is sent
+  until its acknowledgment,
+* a local-port write, and an own-rank operation including barrier
+  updates, against the own rank until the target has performed it,
+* a bulk copy once against each of its destinations, from its issue
+  until that destination's acknowledgment.
+
+A release moves the SM into the other epoch only when every count of
+that epoch is zero, and it completes when the counts of the epoch it left
+are zero for every rank in its scope. A release therefore never skips a
+write that an earlier release of narrower scope left behind. For example,
+after a store to rank 2, a block release and a cluster release, the
+cluster release completes only once the store is acknowledged.
+
 Cluster barrier
 ---------------
 
@@ -1440,8 +1541,9 @@ Transaction barriers
 *Not built in this release.* ``txbar.expect`` and ``txbar.arrive`` pass
 their issue checks and travel to their target, which answers with
 ``StUnsupported``, so each is logged with kind 7. A store with
-``txbar_en`` writes its data, does not update the barrier, and is logged
-the same way. ``txbar.wait`` returns one beat with ``StUnsupported``.
+``txbar_en`` writes its data and does not update the barrier. Its
+acknowledgment carries ``StUnsupported``, so it is logged the same way.
+``txbar.wait`` returns one beat with ``StUnsupported``.
 
 A transaction barrier is an 8-byte aligned word in shared memory.
 
@@ -1469,7 +1571,8 @@ Each update is an indivisible 64-bit read-modify-write at the owning SM.
   rank.
 * ``txbar.arrive`` counts one arrival.
 * A store or bulk flit with ``txbar_en`` subtracts the bytes it wrote
-  after its data has been performed.
+  after its data has been performed, so the count never runs ahead of
+  the data it stands for.
 
 Pending bytes may go negative when data lands before the expect. When an
 update leaves pending arrivals and pending bytes both zero, the same
@@ -1484,11 +1587,21 @@ posted and count toward release fences like stores.
 ``txbar.wait`` with ``phase`` *p* names a barrier in the SM's own memory
 by the offset in ``addr`` bits 17:0. It completes once the barrier's
 phase bit differs from *p*, at once if it already does. Otherwise the
-warp is parked, up to one wait per warp. All warps woken by one flip
-complete with one beat whose ``warp_mask`` names them. An uncorrectable
-error on the barrier word wakes every warp parked on it with
-``StPoison`` and is logged. A wait whose offset is out of range or not a
-multiple of 8 completes at once with ``StRange`` or ``StAlign``.
+warp is parked, up to one wait per warp. A wait reads the barrier in the
+same pipeline as the updates, and waits park and flips wake at
+write-back in pipeline order. A wait therefore returns at once if an
+update ahead of it has flipped the phase, and is otherwise woken by the
+first later update that flips it, so no flip is missed. All warps woken
+by one flip complete with one beat whose ``warp_mask`` names them. A
+wait whose offset is out of range or not a multiple of 8 completes at
+once with ``StRange`` or ``StAlign``.
+
+An update or wait that finds the barrier word uncorrectable writes
+nothing, is logged with kind 2, and wakes every warp parked on that
+barrier with ``StPoison``, because the barrier can never complete. The
+wake therefore comes with the next barrier operation that reads the
+word, and the arrivals or bytes still due to the phase make sure that
+one comes.
 
 Bulk copies and multicast
 -------------------------
@@ -1523,13 +1636,22 @@ and a failed check completes the copy with that status.
        ``SMEM_KIB`` KiB
 
 Each node runs up to 8 copies at once. A ninth waits at the issue port.
-The copy reads its source in 128-byte packets in order behind every
-earlier write of the SM to its own memory, and sends them on the bulk
-channel. Each destination acknowledges the copy once, after every flit
-of the copy has written all its words there. The copy completes with one
-beat when every destination has acknowledged it. Its ``status`` is
-``StOk``, or the status of the first failing flit at any destination
-(``StExited`` or ``StRange``).
+The copy reads its source in 128-byte packets through its target's local
+queue, so it reads behind every earlier write of the SM to its own
+memory, whichever port that write took. It sends the packets on the bulk
+channel.
+
+Each target retires the bulk flits it receives in arrival order, and a
+flit retires only when it has written all its words, merges included.
+When the last flit of a copy retires, the target sends one bulk
+acknowledgment for that source and copy, so every flit of the copy from
+that source has written all its words by then. The acknowledgment
+carries ``StOk`` or the first failing status of any flit of the copy at
+that target (``StExited``, ``StRange``, or ``StUnsupported`` for a flit
+with ``txbar_en`` while the barrier engine is not built). The copy
+completes with one beat when every destination has acknowledged it, and
+its ``status`` is the first failing status among the acknowledgments, or
+``StOk``.
 
 Block exit
 ----------
@@ -1542,12 +1664,22 @@ accepted, and issues nothing more for that block. The exit proceeds in
 this order.
 
 #. The node waits until its own trackers, bulk copies and fences are
-   empty and every acknowledgment counter is zero.
-#. Every other node then holds new requests to this SM at the source.
+   empty and every acknowledgment count is zero.
+#. Every source then holds its new ordered requests to this SM, and
+   every copy to this SM that has not begun. A copy has begun once its
+   first packet has been sent, and a multicast copy is held whole.
 #. Requests already sent and copies already begun are served.
-#. The target becomes exited, the block leaves the live state and
-   ``exit_ack_o`` rises.
-#. The held requests are released and fail with ``StExited``.
+#. When no source has anything outstanding toward this SM and its
+   target's ingress queues are empty, the target becomes exited, the
+   block leaves the live state and ``exit_ack_o`` rises.
+#. The held requests and copies are released and fail with
+   ``StExited``.
+
+Exiting as soon as the target's ingress queues are empty would not be
+enough, because a request can still be in the request network. With
+these steps a peer's access either completes before the exit or fails
+after it, and a multicast copy reaches the exiting SM whole or fails
+there whole, with one acknowledgment either way.
 
 ``exit_status_o`` is ``StOk``, or the status of the first posted error
 not yet reported by a release.
@@ -1633,5 +1765,7 @@ of ``data``.
 The request network has an ordered channel (loads, stores, atomics and
 barrier updates) and a bulk channel (bulk-copy data). Both networks keep
 order per source, destination and channel, and lose or duplicate nothing.
-Flits for the SM's own rank on the ordered channel bypass the network and
+Across sources, destinations or channels the order is free. When the
+request network is idle, a flit reaches its target's ingress queue 4
+cycles after the node sends it. Flits for the SM's own rank on the ordered channel bypass the network and
 enter the target's local queue.
