@@ -26,7 +26,12 @@ module imd_ctrl_errlog
 );
 
   localparam int unsigned NodeReports = 2 * Sms;
-  localparam int unsigned NodeCountW = $clog2(NodeReports + 1);
+  localparam int unsigned ExtraW = $bits(err_i[0][0].extra);
+  localparam int unsigned WeightW = ExtraW + 1;
+  localparam int unsigned ReportMax = 2 ** ExtraW;
+  localparam int unsigned NodeCountW = $clog2(ReportMax * NodeReports + 1);
+  localparam int unsigned TreeLevels = (NodeReports > 1) ? $clog2(NodeReports) : 1;
+  localparam int unsigned TreeLeaves = 2 ** TreeLevels;
   localparam int unsigned BatchW = NodeCountW + 1;
   localparam logic [CountW-1:0] CountMax = '1;
 
@@ -39,48 +44,52 @@ module imd_ctrl_errlog
   } record_t;
 
   // Registered node reports
-  record_t [NodeReports-1:0] node_q;
-  logic    [NodeReports-1:0] unused_extra;
+  record_t [ NodeReports-1:0]                 node_q;
+  logic    [ NodeReports-1:0][    ExtraW-1:0] node_extra_q;
 
   // Summary of one cycle of node reports
-  logic    [NodeReports-1:0] node_valid;
-  logic    [NodeReports-1:0] node_ue;
-  logic    [NodeReports-1:0] node_ce;
-  logic    [NodeReports-1:0] first_onehot;
-  logic    [NodeReports-1:0] ue_onehot;
-  record_t                   first;
-  record_t                   first_ue;
-  logic    [ NodeCountW-1:0] node_count;
-  logic    [ NodeCountW-1:0] node_ce_count;
-  record_t                   first_q;
-  record_t                   first_ue_q;
-  logic    [ NodeCountW-1:0] node_count_q;
-  logic    [ NodeCountW-1:0] node_ce_count_q;
+  logic    [ NodeReports-1:0]                 node_valid;
+  logic    [ NodeReports-1:0]                 node_ue;
+  logic    [ NodeReports-1:0]                 node_ce;
+  logic    [ NodeReports-1:0][   WeightW-1:0] node_weight;
+  logic    [ NodeReports-1:0][   WeightW-1:0] node_ce_weight;
+  logic    [2*TreeLeaves-1:1][NodeCountW-1:0] count_tree;
+  logic    [2*TreeLeaves-1:1][NodeCountW-1:0] ce_tree;
+  logic    [ NodeReports-1:0]                 first_onehot;
+  logic    [ NodeReports-1:0]                 ue_onehot;
+  record_t                                    first;
+  record_t                                    first_ue;
+  logic    [  NodeCountW-1:0]                 node_count;
+  logic    [  NodeCountW-1:0]                 node_ce_count;
+  record_t                                    first_q;
+  record_t                                    first_ue_q;
+  logic    [  NodeCountW-1:0]                 node_count_q;
+  logic    [  NodeCountW-1:0]                 node_ce_count_q;
 
   // Batch with the launch refusal behind the node reports
-  record_t                   refusal;
-  record_t                   batch_first;
-  record_t                   batch_pick;
-  logic                      batch_any;
-  logic    [     BatchW-1:0] batch_count;
+  record_t                                    refusal;
+  record_t                                    batch_first;
+  record_t                                    batch_pick;
+  logic                                       batch_any;
+  logic    [      BatchW-1:0]                 batch_count;
 
   // Log state
-  record_t                   record_q;
-  logic    [     CountW-1:0] count_q;
-  logic    [     CountW-1:0] ce_count_q;
-  record_t                   record_keep;
-  record_t                   record_fresh;
-  logic    [     BatchW-1:0] count_add;
-  logic    [       CountW:0] count_sum;
-  logic    [       CountW:0] ce_sum;
-  logic    [     CountW-1:0] count_keep;
-  logic    [     CountW-1:0] ce_keep;
-  logic    [     CountW-1:0] count_fresh;
+  record_t                                    record_q;
+  logic    [      CountW-1:0]                 count_q;
+  logic    [      CountW-1:0]                 ce_count_q;
+  record_t                                    record_keep;
+  record_t                                    record_fresh;
+  logic    [        CountW:0]                 count_sum;
+  logic    [        CountW:0]                 ce_sum;
+  logic    [      CountW-1:0]                 count_keep;
+  logic    [      CountW-1:0]                 ce_keep;
+  logic    [      CountW-1:0]                 count_fresh;
 
   // Register node reports
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      node_q <= '0;
+      node_q       <= '0;
+      node_extra_q <= '0;
     end else begin
       for (int sm = 0; sm < Sms; sm++) begin
         for (int port = 0; port < 2; port++) begin
@@ -89,14 +98,9 @@ module imd_ctrl_errlog
           node_q[2*sm+port].reporter <= SmW'(sm);
           node_q[2*sm+port].source   <= err_i[sm][port].source;
           node_q[2*sm+port].offset   <= err_i[sm][port].offset;
+          node_extra_q[2*sm+port]    <= err_i[sm][port].extra;
         end
       end
-    end
-  end
-
-  for (genvar sm = 0; sm < Sms; sm++) begin : g_unused
-    for (genvar port = 0; port < 2; port++) begin : g_port
-      assign unused_extra[2*sm+port] = ^err_i[sm][port].extra;
     end
   end
 
@@ -104,6 +108,16 @@ module imd_ctrl_errlog
     assign node_valid[index] = node_q[index].valid;
     assign node_ue[index] = node_q[index].valid && (node_q[index].kind == ErrUncorrected);
     assign node_ce[index] = node_q[index].valid && (node_q[index].kind == ErrCorrected);
+  end
+
+  // Weigh each report as itself plus its unreported errors
+  // An unreported error has no kind, so it goes into CE_COUNT only when the report it rides
+  // with is a corrected one. A unit reports its first error of a cycle and counts the rest of any
+  // kind, so CE_COUNT can gain refusals behind a corrected report and miss corrected errors
+  // behind an uncorrectable one.
+  for (genvar index = 0; index < NodeReports; index++) begin : g_weight
+    assign node_weight[index] = node_valid[index] ? WeightW'(node_extra_q[index]) + 1'b1 : '0;
+    assign node_ce_weight[index] = node_ce[index] ? node_weight[index] : '0;
   end
 
   // Pick the lowest report and the lowest uncorrectable one
@@ -123,15 +137,22 @@ module imd_ctrl_errlog
     end
   end
 
-  // Count the reports
+  // Sum the weights in a balanced tree to keep the depth at the log of the report count
   always_comb begin
-    node_count    = '0;
-    node_ce_count = '0;
+    count_tree = '0;
+    ce_tree    = '0;
     for (int index = 0; index < NodeReports; index++) begin
-      node_count += NodeCountW'(node_valid[index]);
-      node_ce_count += NodeCountW'(node_ce[index]);
+      count_tree[TreeLeaves+index] = NodeCountW'(node_weight[index]);
+      ce_tree[TreeLeaves+index]    = NodeCountW'(node_ce_weight[index]);
+    end
+    for (int branch = TreeLeaves - 1; branch >= 1; branch--) begin
+      count_tree[branch] = count_tree[2*branch] + count_tree[2*branch+1];
+      ce_tree[branch]    = ce_tree[2*branch] + ce_tree[2*branch+1];
     end
   end
+
+  assign node_count    = count_tree[1];
+  assign node_ce_count = ce_tree[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -175,12 +196,14 @@ module imd_ctrl_errlog
   assign record_fresh = batch_any ? batch_pick : '0;
 
   // Count every report after the first
-  assign count_add = (!record_q.valid && batch_any) ? batch_count - 1'b1 : batch_count;
-  assign count_sum = {1'b0, count_q} + (CountW + 1)'(count_add);
+  // An empty log always holds a zero count, so it takes the fresh count and the decrement
+  // stays off the adder.
+  assign count_sum = {1'b0, count_q} + (CountW + 1)'(batch_count);
   assign ce_sum = {1'b0, ce_count_q} + (CountW + 1)'(node_ce_count_q);
-  assign count_keep = count_sum[CountW] ? CountMax : count_sum[CountW-1:0];
-  assign ce_keep = ce_sum[CountW] ? CountMax : ce_sum[CountW-1:0];
   assign count_fresh = batch_any ? CountW'(batch_count - 1'b1) : '0;
+  assign count_keep = !record_q.valid ? count_fresh :
+      count_sum[CountW] ? CountMax : count_sum[CountW-1:0];
+  assign ce_keep = ce_sum[CountW] ? CountMax : ce_sum[CountW-1:0];
 
   // Apply a clear ahead of the batch of the same cycle; it selects late to stay off the adders
   always_ff @(posedge clk or negedge rst_n) begin
@@ -216,8 +239,13 @@ module imd_ctrl_errlog
       report_kind_a :
       assert property (@(posedge clk) disable iff (!rst_n)
                        err_i[sm][port].valid |-> err_i[sm][port].kind != ErrNone);
+      extra_with_report_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       err_i[sm][port].extra != '0 |-> err_i[sm][port].valid);
     end
   end
+  ce_within_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) node_ce_count_q <= node_count_q);
   empty_count_a :
   assert property (@(posedge clk) disable iff (!rst_n) !record_q.valid |-> count_q == '0);
   empty_record_a :

@@ -205,9 +205,10 @@ module imd_ctrl_harness
       reports[index/2][index%2].kind   = err_kind_e'(batch[index].kind);
       reports[index/2][index%2].source = batch[index].source;
       reports[index/2][index%2].offset = batch[index].offset;
-      reports[index/2][index%2].extra  = 4'(model.next_random());
+      reports[index/2][index%2].extra  = batch[index].extra;
       if (batch[index].valid) begin
-        model.report(batch[index].kind, 4'(index / 2), batch[index].source, batch[index].offset);
+        model.report(batch[index].kind, 4'(index / 2), batch[index].source, batch[index].offset,
+                     batch[index].extra);
       end
     end
     #0.2;
@@ -577,6 +578,140 @@ module imd_ctrl_harness
     check_all();
   endtask
 
+  // Reports that carry unreported errors of the same port and cycle
+  task automatic test_extra_errors();
+    report_t        batch  [Reports];
+    logic    [31:0] unused;
+    bit             slverr;
+    $display("[%s] reports with unreported errors", Name);
+    write_reg(RegErrStatus, 32'd1);
+    write_reg(RegIrqEnable, 32'd1);
+
+    // One corrected report into an empty log, then one on the issuing side
+    empty_batch(batch);
+    batch[2*(Sms-1)] = model.make_report_extra(KindCorrected, 4'd5);
+    send_reports(batch);
+    settle();
+    model.check("model count of one report with extra errors", -1, 32'(model.log_count), 32'd5);
+    check_all();
+    empty_batch(batch);
+    batch[1] = model.make_report_extra(KindRange, 4'(ExtraMax));
+    send_reports(batch);
+    settle();
+    check_all();
+
+    // A held corrected record is replaced, and the extra errors of both are counted
+    empty_batch(batch);
+    batch[Reports-2] = model.make_report_extra(KindUncorrected, 4'd2);
+    send_reports(batch);
+    settle();
+    check_all();
+    write_reg(RegErrStatus, 32'd1);
+
+    // Several reports in one cycle, an uncorrectable one behind a corrected one
+    empty_batch(batch);
+    batch[0] = model.make_report_extra(KindCorrected, 4'd3);
+    batch[1] = model.make_report_extra(KindPosted, 4'(ExtraMax));
+    batch[Reports/2] = model.make_report_extra(KindUncorrected, 4'd7);
+    batch[Reports-1] = model.make_report(KindExited);
+    send_reports(batch);
+    settle();
+    check_all();
+    empty_batch(batch);
+    for (int index = 0; index < Reports; index++) begin
+      batch[index] = model.make_report_extra((index % 2 == 0) ? KindCorrected : KindRange,
+                                             4'(model.next_random()));
+    end
+    send_reports(batch);
+    settle();
+    check_all();
+    write_reg(RegErrStatus, 32'd1);
+
+    // Every port at the largest extra in one cycle; the sum must not wrap
+    empty_batch(batch);
+    for (int index = 0; index < Reports; index++) begin
+      batch[index] = model.make_report_extra(KindCorrected, 4'(ExtraMax));
+    end
+    send_reports(batch);
+    settle();
+    model.check("model count of a full cycle", -1, 32'(model.log_count),
+                32'((ExtraMax + 1) * Reports - 1));
+    model.check("model corrected count of a full cycle", -1, 32'(model.ce_count),
+                32'((ExtraMax + 1) * Reports));
+    check_all();
+    write_reg(RegErrStatus, 32'd1);
+
+    // A full cycle of mixed kinds meets a launch refusal at the same edge
+    settle();
+    empty_batch(batch);
+    for (int index = 0; index < Reports; index++) begin
+      batch[index] = model.make_report_extra(3'(1 + model.pick(7)), 4'(ExtraMax));
+    end
+    send_reports(batch);
+    write_reg(RegLaunch, 32'h0000_00fd);
+    settle();
+    check_all();
+
+    // A clear at the edge where such a cycle reaches the log keeps the whole cycle
+    empty_batch(batch);
+    for (int index = 0; index < Reports; index++) begin
+      if (model.pick(2) == 0) begin
+        batch[index] = model.make_report_extra(3'(1 + model.pick(7)), 4'(model.next_random()));
+      end
+    end
+    batch[Reports-1] = model.make_report_extra(KindCorrected, 4'd9);
+    model.clear_log();
+    send_reports(batch);
+    apb(1'b1, RegErrStatus, 32'd1, 4'hf, unused, slverr);
+    settle();
+    check_all();
+    write_reg(RegErrStatus, 32'd1);
+
+    // Saturate both counters with full cycles
+    while (model.log_count < CountMax || model.ce_count < CountMax) begin
+      for (int index = 0; index < Reports; index++) begin
+        batch[index] = model.make_report_extra(KindCorrected, 4'(ExtraMax - model.pick(2)));
+      end
+      send_reports(batch);
+    end
+    settle();
+    check_all();
+    send_reports(batch);
+    settle();
+    check_all();
+    write_reg(RegErrStatus, 32'd1);
+
+    // Reach the largest count exactly, then pass it
+    empty_batch(batch);
+    for (int index = 0; index < Reports; index++) begin
+      batch[index] = model.make_report_extra(KindRange, 4'(ExtraMax));
+    end
+    while (model.log_count + (ExtraMax + 1) * Reports <= CountMax) begin
+      send_reports(batch);
+    end
+    settle();
+    check_all();
+    empty_batch(batch);
+    while (model.log_count < CountMax) begin
+      int unsigned left;
+      left = CountMax - model.log_count;
+      batch[Sms] =
+          model.make_report_extra(KindCorrected, 4'((left > ExtraMax + 1) ? ExtraMax : left - 1));
+      send_reports(batch);
+      settle();
+      check_all();
+    end
+    model.check("model count at the largest value", -1, 32'(model.log_count), CountMax);
+    batch[Sms] = model.make_report_extra(KindRange, 4'd1);
+    send_reports(batch);
+    settle();
+    check_all();
+    write_reg(RegErrStatus, 32'd1);
+    write_reg(RegIrqEnable, 32'd0);
+    settle();
+    check_all();
+  endtask
+
   // ECC injection arming and taking
   task automatic test_inject();
     logic [31:0] unused;
@@ -691,6 +826,9 @@ module imd_ctrl_harness
         for (int index = 0; index < Reports; index++) begin
           if (model.pick(4) == 0) begin
             batch[index] = model.make_report(3'(1 + model.pick(7)));
+            if (model.pick(3) == 0) begin
+              batch[index].extra = 4'(model.next_random());
+            end
           end
         end
         send_reports(batch);
@@ -831,6 +969,7 @@ module imd_ctrl_harness
     test_error_log();
     test_clear_race();
     test_saturation();
+    test_extra_errors();
     test_inject();
     test_random();
     test_reset_midway();

@@ -31,6 +31,7 @@ package imd_ctrl_ref_pkg;
   localparam logic [2:0] KindLaunch = 3'd5;
   localparam logic [2:0] KindPosted = 3'd7;
   localparam int unsigned CountMax = 32'h0000_ffff;
+  localparam int unsigned ExtraMax = 15;
 
   // Addresses that must stay unmapped in every build
   localparam int unsigned UnmappedCount = 14;
@@ -56,6 +57,7 @@ package imd_ctrl_ref_pkg;
     bit [2:0]  kind;
     bit [3:0]  source;
     bit [17:0] offset;
+    bit [3:0]  extra;
   } report_t;
 
   class imd_ctrl_ref;
@@ -158,8 +160,13 @@ package imd_ctrl_ref_pkg;
       clear_log();
     endfunction
 
-    // Apply one report, in arrival order
-    function void report(bit [2:0] kind, bit [3:0] reporter, bit [3:0] source, bit [17:0] offset);
+    function int unsigned saturate(int unsigned count);
+      return (count > CountMax) ? CountMax : count;
+    endfunction
+
+    // Apply one report and the unreported errors it carries, in arrival order
+    function void report(bit [2:0] kind, bit [3:0] reporter, bit [3:0] source, bit [17:0] offset,
+                         bit [3:0] extra = '0);
       bit take;
       take = !log_valid || (log_kind == KindCorrected && kind == KindUncorrected);
       if (log_valid && log_count < CountMax) begin
@@ -174,6 +181,13 @@ package imd_ctrl_ref_pkg;
       end
       if (kind == KindCorrected && ce_count < CountMax) begin
         ce_count++;
+      end
+
+      // Unreported errors never take the record; they count as corrected ones only with a
+      // corrected report
+      log_count = saturate(log_count + 32'(extra));
+      if (kind == KindCorrected) begin
+        ce_count = saturate(ce_count + 32'(extra));
       end
     endfunction
 
@@ -334,6 +348,14 @@ package imd_ctrl_ref_pkg;
       made.kind   = kind;
       made.source = 4'(pick(sms));
       made.offset = 18'(next_random());
+      made.extra  = '0;
+      return made;
+    endfunction
+
+    function report_t make_report_extra(bit [2:0] kind, bit [3:0] extra);
+      report_t made;
+      made = make_report(kind);
+      made.extra = extra;
       return made;
     endfunction
   endclass
