@@ -1,5 +1,6 @@
 rtl/imd_pkg.sv
 rtl/imd_fp_pkg.sv
+rtl/imd_target_pkg.sv
 rtl/imd_fifo.sv
 rtl/imd_credit.sv
 rtl/imd_reset_sync.sv
@@ -11,3 +12,24 @@ rtl/imd_amo_int.sv
 rtl/imd_fp_align.sv
 rtl/imd_fp_sum.sv
 rtl/imd_fp_round.sv
+rtl/imd_age_arb.sv
+rtl/imd_router_queue.sv
+rtl/imd_router_output.sv
+rtl/imd_router.sv
+rtl/imd_req_ram_fifo.sv
+rtl/imd_req_tracker.sv
+rtl/imd_req_coalesce.sv
+rtl/imd_req_reassemble.sv
+rtl/imd_req_agent.sv
+rtl/imd_atomic.sv
+rtl/imd_target_arb.sv
+rtl/imd_target_bulk.sv
+rtl/imd_target_flit.sv
+rtl/imd_target_warp.sv
+rtl/imd_target_lrsp.sv
+rtl/imd_target_rsp.sv
+rtl/imd_target.sv
+rtl/imd_ctrl_errlog.sv
+rtl/imd_ctrl.sv
+rtl/imd_node.sv
+rtl/imd_top.sv

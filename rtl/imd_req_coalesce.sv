@@ -1,0 +1,835 @@
+// Request coalescer
+
+module imd_req_coalesce
+  import imd_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault,
+    parameter type issue_beat_t = imd_pkg::issue_beat_t,
+    parameter type req_flit_t = imd_pkg::req_flit_t
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic        [    SmW-1:0]      node_id_i,
+    input  node_cfg_t                      node_cfg_i,
+    input  logic                           enable_i,
+    input  logic                           epoch_i,
+    // Warp issue
+    input  logic                           issue_valid_i,
+    output logic                           issue_ready_o,
+    input  issue_beat_t                    issue_beat_i,
+    // Tracker allocation
+    input  logic                           alloc_valid_i,
+    input  logic        [   TagW-1:0]      alloc_tag_i,
+    output logic                           alloc_o,
+    output logic                           alloc_posted_o,
+    output logic                           alloc_write_o,
+    output logic                           note_o,
+    output logic        [   TagW-1:0]      note_tag_o,
+    output logic        [OffsetW-1:0]      note_offset_o,
+    // Flits toward the injection queue
+    input  logic                           flit_room_i,
+    input  logic                           drained_i,
+    output logic                           flit_valid_o,
+    output req_flit_t                      flit_o,
+    output logic                           flit_own_o,
+    output logic                           flit_write_o,
+    output logic        [    SmW-1:0]      flit_dest_o,
+    // Completion context of a load or atomic instruction
+    output logic                           ctx_valid_o,
+    input  logic                           ctx_ready_i,
+    output op_e                            ctx_op_o,
+    output logic        [  WarpW-1:0]      ctx_warp_o,
+    output logic        [        2:0]      ctx_size_o,
+    output logic        [        1:0]      ctx_last_beat_o,
+    output logic                           ctx_has_flits_o,
+    output status_e     [  Lanes-1:0]      ctx_lane_status_o,
+    output logic        [  Lanes-1:0][4:0] ctx_lane_offset_o,
+    // Lanes served by each load or atomic flit
+    output logic                           walk_valid_o,
+    output logic        [   TagW-1:0]      walk_tag_o,
+    output logic        [  Lanes-1:0]      walk_lanes_o,
+    output logic                           walk_last_o,
+    // Instructions for other units
+    output logic                           side_valid_o,
+    input  logic                           side_ready_i,
+    output issue_cmd_t                     side_cmd_o,
+    // Lane failures of posted instructions
+    output logic                           local_err_valid_o,
+    input  logic                           local_err_ready_i,
+    output status_e                        local_err_status_o,
+    output logic        [OffsetW-1:0]      local_err_offset_o,
+    output logic                           own_pending_o,
+    output logic                           idle_o
+);
+
+  localparam int unsigned Buffers = 2;
+  localparam int unsigned LaneBytes = 16;
+  localparam int unsigned SubW = 5;
+  localparam int unsigned SmemBytes = smem_bytes(Cfg);
+
+  // Placement of a lane's registers in its 16-byte image
+  typedef enum logic [1:0] {
+    LayoutWord   = 2'd0,
+    LayoutDouble = 2'd1,
+    LayoutQuad   = 2'd2,
+    LayoutPair   = 2'd3
+  } layout_e;
+
+  typedef logic [Lanes-1:0][LaneBytes-1:0][7:0] lane_image_t;
+
+  // Staging buffers
+  logic        [Buffers-1:0]                       buf_busy;
+  logic        [Buffers-1:0]                       buf_full;
+  logic        [Buffers-1:0]                       buf_setup;
+  logic        [Buffers-1:0]                       buf_selected;
+  logic        [Buffers-1:0]                       buf_started;
+  logic        [Buffers-1:0]                       buf_own;
+  issue_cmd_t  [Buffers-1:0]                       buf_cmd;
+  logic        [Buffers-1:0][      2:0]            buf_size;
+  layout_e     [Buffers-1:0]                       buf_layout;
+  logic        [Buffers-1:0][Lanes-1:0]            buf_active;
+  logic        [Buffers-1:0][Lanes-1:0][AddrW-1:0] buf_addr;
+  logic        [Buffers-1:0][      2:0]            buf_beats;
+  lane_image_t [Buffers-1:0]                       buf_image;
+
+  // Setup results per buffer
+  logic        [Buffers-1:0][Lanes-1:0]            buf_send;
+  status_e     [Buffers-1:0][Lanes-1:0]            buf_status;
+  logic        [Buffers-1:0][Lanes-1:0][  SmW-1:0] buf_dest;
+  logic        [Buffers-1:0][Lanes-1:0]            buf_lane_own;
+  logic        [Buffers-1:0][Lanes-1:0][Lanes-1:0] buf_same;
+  logic        [Buffers-1:0][Lanes-1:0]            buf_rem;
+  logic        [Buffers-1:0][Lanes-1:0]            buf_residual;
+
+  logic                                            fill;
+  logic                                            filling;
+  logic                                            work;
+  logic                                            setup_go;
+  logic                                            setup_buf;
+  logic        [ MaxSms-1:0]                       own_rank;
+
+  // Lowest and highest set bits as one-hot vectors
+  function automatic logic [Lanes-1:0] lowest_onehot(logic [Lanes-1:0] vector);
+    logic [Lanes-1:0] below;
+    below = vector << 1;
+    for (int step = 1; step < Lanes; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return vector & ~below;
+  endfunction
+
+  function automatic logic [Lanes-1:0] highest_onehot(logic [Lanes-1:0] vector);
+    logic [Lanes-1:0] above;
+    above = vector >> 1;
+    for (int step = 1; step < Lanes; step = step * 2) begin
+      above = above | (above >> step);
+    end
+    return vector & ~above;
+  endfunction
+
+  // Offset bits that name the lane's aligned block inside a sector
+  function automatic logic [SubW-1:0] block_mask(logic [2:0] size);
+    return (size > 3'd4) ? '0 : ~((SubW'(1) << size) - SubW'(1));
+  endfunction
+
+  function automatic bit is_txbar(op_e op);
+    return op inside {OpTxbarExpect, OpTxbarArrive};
+  endfunction
+
+  function automatic bit is_memory(op_e op);
+    return op inside {OpLoad, OpStore, OpAtomic, OpTxbarExpect, OpTxbarArrive};
+  endfunction
+
+  function automatic bit is_side(op_e op);
+    return op inside {OpTxbarWait, OpBulk, OpFenceRel, OpFenceAcq, OpCbarArrive, OpCbarWait};
+  endfunction
+
+  function automatic bit is_posted(op_e op);
+    return op inside {OpStore, OpTxbarExpect, OpTxbarArrive};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Issue port
+  // ---------------------------------------------------------------------------
+
+  issue_cmd_t                        in_cmd;
+  logic                              accept;
+  logic                              command_beat;
+  logic                              data_beat;
+  logic                              in_own;
+  logic       [      2:0]            in_size;
+  layout_e                           in_layout;
+  logic       [Lanes-1:0]            in_active;
+  logic       [      1:0]            data_index;
+  logic       [Lanes-1:0][AddrW-1:0] in_addr;
+
+  assign in_cmd = issue_beat_i.cmd;
+  assign issue_ready_o = enable_i && (filling || !buf_busy[fill]);
+  assign accept = issue_valid_i && issue_ready_o;
+  assign command_beat = accept && !filling;
+  assign data_beat = accept && filling;
+  assign data_index = buf_beats[fill][1:0];
+
+  // Decode the command beat
+  always_comb begin
+    in_size   = is_txbar(in_cmd.op) ? 3'd3 : in_cmd.size;
+    in_active = is_txbar(in_cmd.op) ? Lanes'(1) : in_cmd.active;
+    in_layout = LayoutWord;
+    if (in_cmd.op == OpAtomic) begin
+      if (in_cmd.amo == AmoCas) begin
+        in_layout = (in_cmd.size == 3'd3) ? LayoutQuad : LayoutPair;
+      end else if (in_cmd.size == 3'd3) begin
+        in_layout = LayoutDouble;
+      end
+    end else if (in_cmd.size == 3'd3) begin
+      in_layout = LayoutDouble;
+    end else if (in_cmd.size == 3'd4) begin
+      in_layout = LayoutQuad;
+    end
+    in_own = 1'b0;
+    if (is_txbar(in_cmd.op)) begin
+      in_own = own_rank[addr_rank(in_cmd.addr)];
+    end else if (is_memory(in_cmd.op)) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        in_own = in_own | (in_active[lane] && own_rank[issue_beat_i.data[32*lane+OffsetW+:RankW]]);
+      end
+    end
+  end
+
+  // Mark the ranks that map to this node
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_rank <= '0;
+    end else begin
+      for (int rank = 0; rank < MaxSms; rank++) begin
+        own_rank[rank] <= (node_cfg_i.rank_map[rank] == node_id_i) &&
+            ((RankW + 1)'(rank) < node_cfg_i.size);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Check lanes, build grouping keys and pick group leaders
+  // ---------------------------------------------------------------------------
+
+  op_e                                  setup_op;
+  amo_e                                 setup_amo;
+  logic    [      2:0]                  setup_size;
+  logic                                 setup_unsupported;
+  logic                                 setup_cas;
+  logic    [Lanes-1:0]                  setup_send;
+  status_e [Lanes-1:0]                  setup_status;
+  logic    [Lanes-1:0][        SmW-1:0] setup_dest;
+  logic    [Lanes-1:0]                  setup_lane_own;
+  logic    [Lanes-1:0][      Lanes-1:0] setup_same;
+  logic    [Lanes-1:0]                  setup_leaders;
+  logic    [Lanes-1:0][RankW+SectorW:0] setup_key;
+
+  // Keep a copy of the last command for the checks, so they need no buffer select
+  op_e                                  setup_op_q;
+  amo_e                                 setup_amo_q;
+  logic    [      2:0]                  setup_size_q;
+  logic    [Lanes-1:0]                  setup_active_q;
+  logic    [Lanes-1:0][      AddrW-1:0] setup_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (command_beat) begin
+      setup_op_q     <= in_cmd.op;
+      setup_amo_q    <= in_cmd.amo;
+      setup_size_q   <= in_size;
+      setup_active_q <= in_active;
+      setup_addr_q   <= in_addr;
+    end
+  end
+
+  always_comb begin
+    setup_op = setup_op_q;
+    setup_amo = setup_amo_q;
+    setup_size = setup_size_q;
+    setup_cas = (setup_op == OpAtomic) && (setup_amo == AmoCas);
+
+    // Reject unsupported instructions as a whole
+    setup_unsupported = (setup_size > 3'd4) || !(is_memory(setup_op) || is_side(setup_op));
+    if (setup_op == OpAtomic) begin
+      if (!(setup_size inside {3'd2, 3'd3}) || (4'(setup_amo) == 4'hf)) begin
+        setup_unsupported = 1'b1;
+      end
+      if (amo_is_fp(setup_amo) && ((setup_size == 3'd3) || !Cfg.fpamo)) begin
+        setup_unsupported = 1'b1;
+      end
+    end
+
+    // Check each lane for rank, range and alignment, in that order
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic [  RankW-1:0] rank;
+      logic [OffsetW-1:0] offset;
+      logic [  OffsetW:0] end_byte;
+      rank = addr_rank(setup_addr_q[lane]);
+      offset = addr_offset(setup_addr_q[lane]);
+      end_byte = {1'b0, offset} + ((OffsetW + 1)'(1) << setup_size);
+      setup_dest[lane] = node_cfg_i.rank_map[rank];
+      setup_lane_own[lane] = (node_cfg_i.rank_map[rank] == node_id_i);
+      setup_key[lane] = {rank, offset[OffsetW-1:SubW], setup_cas && offset[4]};
+      setup_status[lane] =
+          !setup_active_q[lane] ? StOk :
+          setup_unsupported ? StUnsupported :
+          ({1'b0, rank} >= node_cfg_i.size) ? StRank :
+          (end_byte > (OffsetW + 1)'(SmemBytes)) ? StRange :
+          ((offset[SubW-1:0] & ~block_mask(setup_size)) != '0) ? StAlign : StOk;
+      setup_send[lane] = setup_active_q[lane] && (setup_status[lane] == StOk) &&
+          is_memory(setup_op);
+    end
+
+    // Compare lanes by rank and sector, and by half-sector for CAS
+    setup_same = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int other = lane + 1; other < Lanes; other++) begin
+        setup_same[lane][other] = (setup_key[lane] == setup_key[other]);
+        setup_same[other][lane] = setup_same[lane][other];
+      end
+    end
+
+    // Pick the lowest sending lane of each group as its leader
+    for (int lane = 0; lane < Lanes; lane++) begin
+      setup_leaders[lane] = setup_send[lane] &&
+          ((setup_send & setup_same[lane] & ((Lanes'(1) << lane) - Lanes'(1))) == '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Select one flit's lanes per cycle
+  // ---------------------------------------------------------------------------
+
+  issue_cmd_t                          work_cmd;
+  logic                                work_ready;
+  logic                                work_memory;
+  logic                                work_side;
+  logic                                work_posted;
+  logic                                work_atomic;
+  logic                                work_needs_ctx;
+  logic       [Buffers-1:0]            each_in_class;
+  logic       [Buffers-1:0][Lanes-1:0] each_leader;
+  logic       [Buffers-1:0][Lanes-1:0] each_class;
+  logic       [Buffers-1:0][Lanes-1:0] each_atomic;
+  logic       [Buffers-1:0][Lanes-1:0] each_join;
+  logic       [Buffers-1:0][Lanes-1:0] each_residual_next;
+  logic       [Buffers-1:0][Lanes-1:0] each_rem_next;
+  logic       [Buffers-1:0]            each_last;
+  logic       [Buffers-1:0]            each_has_work;
+  logic       [Buffers-1:0]            each_flit_now;
+  logic       [Buffers-1:0]            each_own;
+  logic       [Buffers-1:0][AddrW-1:0] each_leader_addr;
+  logic       [Buffers-1:0][  SmW-1:0] each_leader_dest;
+  logic       [Buffers-1:0][AddrW-1:0] buf_class_addr;
+  logic       [Buffers-1:0][  SmW-1:0] buf_class_dest;
+  logic       [  Lanes-1:0]            join_lanes;
+  logic                                last_flit;
+  logic                                has_work;
+  logic                                flit_now;
+  logic                                join_own;
+  logic       [  AddrW-1:0]            join_addr;
+  logic       [    SmW-1:0]            join_dest;
+  logic                                step;
+  logic       [  Lanes-1:0]            failed_lanes;
+  logic       [  Lanes-1:0]            failed_onehot;
+  logic                                posted_fail;
+  logic                                resources;
+  logic                                start_ok;
+  logic                                fire_flit;
+  logic                                fire_none;
+  logic                                fire_side;
+
+  assign work_cmd = buf_cmd[work];
+  assign work_ready = buf_busy[work] && buf_full[work] && buf_setup[work] && !buf_selected[work]
+      && !side_valid_o;
+  assign work_memory = is_memory(work_cmd.op);
+  assign work_side = is_side(work_cmd.op);
+  assign work_posted = is_posted(work_cmd.op);
+  assign work_atomic = (work_cmd.op == OpAtomic);
+  assign work_needs_ctx = !work_posted && !work_side;
+
+  // Group lanes into each buffer's next flit; only the working buffer's result is used. An atomic
+  // group is first moved to the residual register and sent from there, one round per cycle, which
+  // keeps the word compare off the leader loop.
+  always_comb begin
+    for (int index = 0; index < Buffers; index++) begin
+      logic                            atomic;
+      logic                            wide;
+      logic [    Lanes-1:0]            row;
+      logic [    Lanes-1:0][      2:0] lane_word;
+      logic [FlitWords-1:0][Lanes-1:0] on_word;
+      atomic = (buf_cmd[index].op == OpAtomic);
+      wide = (buf_size[index] == 3'd3);
+      each_in_class[index] = (buf_residual[index] != '0);
+      each_leader[index] = lowest_onehot(buf_rem[index]);
+      row = '0;
+      each_leader_addr[index] = '0;
+      each_leader_dest[index] = '0;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        row = row | ({Lanes{each_leader[index][lane]}} & buf_same[index][lane]);
+        each_leader_addr[index] = each_leader_addr[index] |
+            ({AddrW{each_leader[index][lane]}} & buf_addr[index][lane]);
+        each_leader_dest[index] = each_leader_dest[index] |
+            ({SmW{each_leader[index][lane]}} & buf_dest[index][lane]);
+      end
+      each_class[index] = (row | each_leader[index]) & buf_send[index];
+
+      // Send atomics on one word in lane order, one flit each
+      for (int lane = 0; lane < Lanes; lane++) begin
+        lane_word[lane] = wide ? {1'b0, buf_addr[index][lane][4:3]} : buf_addr[index][lane][4:2];
+      end
+      each_atomic[index] = '0;
+      for (int word = 0; word < FlitWords; word++) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
+          on_word[word][lane] = buf_residual[index][lane] && (lane_word[lane] == 3'(word));
+        end
+        each_atomic[index] = each_atomic[index] | lowest_onehot(on_word[word]);
+      end
+      each_join[index] = each_in_class[index] ? each_atomic[index] : each_class[index];
+
+      each_has_work[index] = each_in_class[index] || (buf_rem[index] != '0);
+      each_flit_now[index] = each_in_class[index] || (!atomic && (buf_rem[index] != '0));
+      each_residual_next[index] = each_in_class[index] ?
+          (buf_residual[index] & ~each_atomic[index]) : (atomic ? each_class[index] : '0);
+      each_rem_next[index] = each_in_class[index] ? buf_rem[index] :
+          (buf_rem[index] & ~each_leader[index]);
+      each_last[index] = each_in_class[index] ?
+          ((each_residual_next[index] == '0) && (buf_rem[index] == '0)) :
+          (each_rem_next[index] == '0);
+      each_own[index] = each_in_class[index] ?
+          ((buf_residual[index] & buf_lane_own[index]) != '0) :
+          ((each_class[index] & buf_lane_own[index]) != '0);
+    end
+
+    join_lanes = each_join[work];
+    last_flit  = each_last[work];
+    has_work   = each_has_work[work];
+    flit_now   = each_flit_now[work];
+    join_own   = each_own[work];
+    join_addr  = each_in_class[work] ? buf_class_addr[work] : each_leader_addr[work];
+    join_dest  = each_in_class[work] ? buf_class_dest[work] : each_leader_dest[work];
+
+    // Find the lowest failing lane of a posted instruction
+    for (int lane = 0; lane < Lanes; lane++) begin
+      failed_lanes[lane] = buf_active[work][lane] && (buf_status[work][lane] != StOk);
+    end
+    failed_onehot = lowest_onehot(failed_lanes);
+    posted_fail   = work_posted && (failed_lanes != '0);
+  end
+
+  assign resources = !flit_now || (alloc_valid_i && flit_room_i);
+  assign start_ok = buf_started[work] ||
+      ((!work_needs_ctx || ctx_ready_i) && (!posted_fail || local_err_ready_i));
+  assign step = work_ready && work_memory && has_work && resources && start_ok;
+  assign fire_flit = step && flit_now;
+  assign fire_none = work_ready && !work_side && !has_work && start_ok;
+  assign fire_side = work_ready && work_side && !flit_valid_o && drained_i;
+
+  // Allocate a tracker per flit
+  assign alloc_o = fire_flit;
+  assign alloc_posted_o = work_posted;
+  assign alloc_write_o = work_posted || work_atomic;
+
+  // Describe the instruction for reassembly
+  assign ctx_valid_o = work_ready && work_needs_ctx && !buf_started[work] && resources;
+  assign ctx_op_o = work_cmd.op;
+  assign ctx_warp_o = work_cmd.warp;
+  assign ctx_size_o = buf_size[work];
+  assign ctx_has_flits_o = has_work;
+  assign ctx_lane_status_o = buf_status[work];
+  always_comb begin
+    ctx_last_beat_o = 2'd0;
+    if (work_cmd.op == OpLoad) begin
+      ctx_last_beat_o = (buf_size[work] == 3'd4) ? 2'd3 : (buf_size[work] == 3'd3) ? 2'd1 : 2'd0;
+    end else if (work_atomic && (buf_size[work] == 3'd3)) begin
+      ctx_last_beat_o = 2'd1;
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      ctx_lane_offset_o[lane] = buf_addr[work][lane][SubW-1:0];
+    end
+  end
+
+  // Record the lanes of each flit
+  assign walk_valid_o = fire_flit && work_needs_ctx;
+  assign walk_tag_o = alloc_tag_i;
+  assign walk_lanes_o = join_lanes;
+  assign walk_last_o = last_flit;
+
+  // Report that lane once, at the first flit
+  assign local_err_valid_o = work_ready && posted_fail && !buf_started[work] && resources;
+  always_comb begin
+    local_err_status_o = StOk;
+    local_err_offset_o = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      local_err_status_o = status_e'(local_err_status_o |
+                                     ({3{failed_onehot[lane]}} & buf_status[work][lane]));
+      local_err_offset_o = local_err_offset_o |
+          ({OffsetW{failed_onehot[lane]}} & addr_offset(buf_addr[work][lane]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flit register between select and gather
+  // ---------------------------------------------------------------------------
+
+  logic                          flit_q_valid;
+  logic                          flit_q_buf;
+  logic [   Lanes-1:0]           flit_q_lanes;
+  logic [   Lanes-1:0][SubW-1:0] flit_q_offset;
+  logic [   AddrW-1:0]           flit_q_addr;
+  logic [     SmW-1:0]           flit_q_dest;
+  op_e                           flit_q_op;
+  amo_e                          flit_q_amo;
+  logic                          flit_q_txbar_en;
+  logic [BarrierW-1:0]           flit_q_txbar;
+  logic [         2:0]           flit_q_size;
+  logic [    TagW-1:0]           flit_q_tag;
+  logic                          flit_q_last;
+  logic                          flit_q_own;
+  logic                          flit_q_epoch;
+
+  // Carry what the gather needs, so only the lane images are selected by buffer. The fields load
+  // every cycle and count only with the valid bit, which keeps the fire signal's fanout small.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flit_q_valid <= 1'b0;
+      flit_q_buf   <= 1'b0;
+      flit_q_lanes <= '0;
+      flit_q_tag   <= '0;
+      flit_q_last  <= 1'b0;
+      flit_q_own   <= 1'b0;
+      flit_q_epoch <= 1'b0;
+    end else begin
+      flit_q_valid <= fire_flit;
+      flit_q_buf   <= work;
+      flit_q_lanes <= join_lanes;
+      flit_q_tag   <= alloc_tag_i;
+      flit_q_last  <= last_flit;
+      flit_q_own   <= join_own;
+      flit_q_epoch <= epoch_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flit_q_addr     <= join_addr;
+    flit_q_dest     <= join_dest;
+    flit_q_op       <= work_cmd.op;
+    flit_q_amo      <= work_cmd.amo;
+    flit_q_txbar_en <= work_cmd.txbar_en;
+    flit_q_txbar    <= work_cmd.txbar[OffsetW-1:3];
+    flit_q_size     <= buf_size[work];
+    for (int lane = 0; lane < Lanes; lane++) begin
+      flit_q_offset[lane] <= buf_addr[work][lane][SubW-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gather the header and data of the flit
+  // ---------------------------------------------------------------------------
+
+  logic                                   gather_cas;
+  logic        [     SubW-1:0]            gather_mask;
+  lane_image_t                            gather_image;
+  logic        [FlitBytes-1:0][Lanes-1:0] byte_cover;
+  logic        [FlitBytes-1:0][Lanes-1:0] data_cover;
+  logic        [FlitBytes-1:0][Lanes-1:0] winner;
+  logic        [FlitBytes-1:0]            byte_en;
+  logic        [ FlitBits-1:0]            flit_data;
+
+  assign gather_cas   = (flit_q_op == OpAtomic) && (flit_q_amo == AmoCas);
+  assign gather_mask  = block_mask(flit_q_size);
+  assign gather_image = buf_image[flit_q_buf];
+
+  always_comb begin
+    // Mark the bytes each lane covers, by sector position and by payload position
+    for (int position = 0; position < FlitBytes; position++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        logic [SubW-1:0] differ;
+        differ = SubW'(position) ^ flit_q_offset[lane];
+        byte_cover[position][lane] = flit_q_lanes[lane] && ((differ & gather_mask) == '0);
+        data_cover[position][lane] = gather_cas ?
+            (flit_q_lanes[lane] && ((differ & gather_mask & SubW'(5'h0f)) == '0)) :
+            byte_cover[position][lane];
+      end
+      byte_en[position] = (byte_cover[position] != '0);
+
+      // Let the highest lane win a byte written twice
+      winner[position]  = highest_onehot(data_cover[position]);
+    end
+
+    // Select each payload byte from its winning lane's image
+    flit_data = '0;
+    for (int position = 0; position < FlitBytes; position++) begin
+      logic [3:0] image_byte;
+      image_byte = gather_cas ? {position[4], position[2:0]} : position[3:0];
+      for (int lane = 0; lane < Lanes; lane++) begin
+        flit_data[8*position+:8] = flit_data[8*position+:8] |
+            ({8{winner[position][lane]}} & gather_image[lane][image_byte]);
+      end
+    end
+  end
+
+  // Assemble the flit
+  always_comb begin
+    flit_o = '0;
+    flit_o.dest = MaxSms'(1) << flit_q_dest;
+    flit_o.source = node_id_i;
+    flit_o.cluster = node_cfg_i.cluster;
+    unique case (flit_q_op)
+      OpStore: flit_o.op = ReqStore;
+      OpAtomic: flit_o.op = ReqAtomic;
+      OpTxbarExpect: flit_o.op = ReqTxbarExpect;
+      OpTxbarArrive: flit_o.op = ReqTxbarArrive;
+      default: flit_o.op = ReqLoad;
+    endcase
+    flit_o.amo = flit_q_amo;
+    flit_o.wide = (flit_q_op == OpAtomic) && (flit_q_size == 3'd3);
+    flit_o.sector = flit_q_addr[OffsetW-1:SubW];
+    flit_o.byte_en = byte_en;
+    flit_o.tag = flit_q_tag;
+    flit_o.epoch = flit_q_epoch;
+    if (flit_q_op == OpStore) begin
+      flit_o.txbar_en = flit_q_txbar_en;
+      flit_o.txbar = flit_q_txbar;
+    end else if (is_txbar(flit_q_op)) begin
+      flit_o.txbar_en = 1'b1;
+      flit_o.txbar = flit_q_addr[OffsetW-1:3];
+    end
+    flit_o.data = flit_data;
+  end
+
+  assign flit_valid_o = flit_q_valid;
+  assign flit_own_o = flit_q_own;
+  assign flit_write_o = (flit_q_op != OpLoad);
+  assign flit_dest_o = flit_q_dest;
+
+  // Keep the offset of posted flits for error reports
+  assign note_o = flit_q_valid && is_posted(flit_q_op);
+  assign note_tag_o = flit_q_tag;
+  assign note_offset_o = addr_offset(flit_q_addr);
+
+  // ---------------------------------------------------------------------------
+  // Side port
+  // ---------------------------------------------------------------------------
+
+  logic side_q_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_q_valid <= 1'b0;
+      side_cmd_o   <= '0;
+    end else if (fire_side) begin
+      side_q_valid <= 1'b1;
+      side_cmd_o   <= work_cmd;
+    end else if (side_ready_i) begin
+      side_q_valid <= 1'b0;
+    end
+  end
+
+  assign side_valid_o = side_q_valid;
+
+  // ---------------------------------------------------------------------------
+  // Lane images
+  // ---------------------------------------------------------------------------
+
+  logic        [LaneBytes-1:0]      image_write;
+  logic        [LaneBytes-1:0][1:0] image_source;
+  lane_image_t                      image_in;
+  lane_image_t [  Buffers-1:0]      image_mask;
+
+  // Find the positions a data beat fills, and the register byte each takes
+  always_comb begin
+    for (int position = 0; position < LaneBytes; position++) begin
+      unique case (buf_layout[fill])
+        LayoutDouble: image_write[position] = (data_index == {1'b0, position[2]});
+        LayoutQuad: image_write[position] = (data_index == position[3:2]);
+        LayoutPair: image_write[position] = (data_index == {1'b0, position[3]});
+        default: image_write[position] = (data_index == 2'd0);
+      endcase
+      image_source[position] =
+          ((buf_layout[fill] == LayoutWord) && (buf_size[fill] == 3'd0)) ? 2'd0 :
+          ((buf_layout[fill] == LayoutWord) && (buf_size[fill] == 3'd1)) ? {1'b0, position[0]} :
+          position[1:0];
+    end
+  end
+
+  // Carry the expected byte count of a barrier in lane 0 as a 64-bit operand
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      in_addr[lane] = is_txbar(in_cmd.op) ? in_cmd.addr : issue_beat_i.data[32*lane+:AddrW];
+      for (int position = 0; position < LaneBytes; position++) begin
+        image_in[lane][position] = command_beat ?
+            ((in_cmd.op == OpTxbarExpect) && !position[2] ? in_cmd.bytes[8*position[1:0]+:8] : 8'h00) :
+            issue_beat_i.data[32*lane+8*image_source[position]+:8];
+      end
+    end
+    for (int index = 0; index < Buffers; index++) begin
+      for (int position = 0; position < LaneBytes; position++) begin
+        logic load;
+        load = (fill == 1'(index)) &&
+            ((command_beat && is_txbar(in_cmd.op)) ||
+             (data_beat && (buf_beats[fill] != 3'd4) && image_write[position]));
+        for (int lane = 0; lane < Lanes; lane++) begin
+          image_mask[index][lane][position] = {8{load}};
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer state
+  // ---------------------------------------------------------------------------
+
+  logic [Buffers-1:0] release_buf;
+
+  always_comb begin
+    release_buf = '0;
+    if (flit_q_valid && flit_q_last) begin
+      release_buf[flit_q_buf] = 1'b1;
+    end
+    if (fire_none || fire_side) begin
+      release_buf[work] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_busy     <= '0;
+      buf_full     <= '0;
+      buf_setup    <= '0;
+      buf_selected <= '0;
+      buf_started  <= '0;
+      buf_own      <= '0;
+      buf_beats    <= '0;
+      buf_rem      <= '0;
+      buf_residual <= '0;
+      fill         <= 1'b0;
+      filling      <= 1'b0;
+      work         <= 1'b0;
+      setup_go     <= 1'b0;
+      setup_buf    <= 1'b0;
+    end else begin
+      // Accept beats
+      setup_go <= command_beat;
+      if (command_beat) begin
+        setup_buf       <= fill;
+        buf_busy[fill]  <= 1'b1;
+        buf_own[fill]   <= in_own;
+        buf_beats[fill] <= '0;
+      end
+      if (data_beat && (buf_beats[fill] != 3'd4)) begin
+        buf_beats[fill] <= buf_beats[fill] + 3'd1;
+      end
+      if (accept && issue_beat_i.last) begin
+        buf_full[fill] <= 1'b1;
+        fill           <= !fill;
+        filling        <= 1'b0;
+      end else if (command_beat) begin
+        filling <= 1'b1;
+      end
+
+      // Load the setup results
+      if (setup_go) begin
+        buf_setup[setup_buf]    <= 1'b1;
+        buf_rem[setup_buf]      <= setup_leaders;
+        buf_residual[setup_buf] <= '0;
+      end
+
+      // Advance the selection
+      for (int index = 0; index < Buffers; index++) begin
+        if (step && (work == 1'(index))) begin
+          buf_rem[index]      <= each_rem_next[index];
+          buf_residual[index] <= each_residual_next[index];
+          buf_started[index]  <= 1'b1;
+        end
+      end
+      if ((fire_flit && last_flit) || fire_none || fire_side) begin
+        buf_selected[work] <= 1'b1;
+        buf_own[work]      <= 1'b0;
+        work               <= !work;
+      end
+
+      // Release buffers
+      for (int index = 0; index < Buffers; index++) begin
+        if (release_buf[index]) begin
+          buf_busy[index]     <= 1'b0;
+          buf_full[index]     <= 1'b0;
+          buf_setup[index]    <= 1'b0;
+          buf_selected[index] <= 1'b0;
+          buf_started[index]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Store the command, lane addresses and setup results
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < Buffers; index++) begin
+      if (command_beat && (fill == 1'(index))) begin
+        buf_cmd[index]    <= in_cmd;
+        buf_size[index]   <= in_size;
+        buf_layout[index] <= in_layout;
+        buf_active[index] <= in_active;
+        buf_addr[index]   <= in_addr;
+      end
+      if (setup_go && (setup_buf == 1'(index))) begin
+        buf_send[index]     <= setup_send;
+        buf_status[index]   <= setup_status;
+        buf_dest[index]     <= setup_dest;
+        buf_lane_own[index] <= setup_lane_own;
+        buf_same[index]     <= setup_same;
+      end
+      buf_image[index] <= (buf_image[index] & ~image_mask[index]) | (image_in & image_mask[index]);
+      if (step && (work == 1'(index)) && !each_in_class[index]) begin
+        buf_class_addr[index] <= each_leader_addr[index];
+        buf_class_dest[index] <= each_leader_dest[index];
+      end
+    end
+  end
+
+  // Leave the launch fields to the target
+  logic unused_launch;
+  assign unused_launch = ^{node_cfg_i.live, node_cfg_i.rank, node_cfg_i.warps};
+
+  assign own_pending_o = (buf_own != '0) || (flit_q_valid && flit_q_own);
+  assign idle_o = (buf_busy == '0) && !flit_q_valid && !side_q_valid;
+
+`ifndef SYNTHESIS
+  issue_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   issue_valid_i && !issue_ready_o |=> issue_valid_i && $stable(
+      issue_beat_i
+  ));
+  side_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   side_valid_o && !side_ready_i |=> side_valid_o && $stable(
+      side_cmd_o
+  ));
+  data_beats_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) data_beat |-> buf_beats[fill] != 3'd4);
+  flit_has_lanes_a :
+  assert property (@(posedge clk) disable iff (!rst_n) flit_q_valid |-> flit_q_lanes != '0);
+  select_has_lanes_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fire_flit |-> join_lanes != '0);
+  select_sending_lanes_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fire_flit |-> (join_lanes & ~buf_send[work]) == '0);
+  atomic_rounds_only_a :
+  assert property (@(posedge clk) disable iff (!rst_n) each_in_class[work] |-> work_atomic);
+
+  logic [Lanes-1:0] off_sector;
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      off_sector[lane] = flit_q_lanes[lane] &&
+          (buf_addr[flit_q_buf][lane][AddrW-1:SubW] != flit_q_addr[AddrW-1:SubW]);
+    end
+  end
+  flit_one_sector_a :
+  assert property (@(posedge clk) disable iff (!rst_n) flit_q_valid |-> off_sector == '0);
+  single_fire_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({step, fire_none, fire_side}));
+  alloc_needs_tracker_a :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_o |-> alloc_valid_i);
+`endif
+
+endmodule
