@@ -117,12 +117,10 @@ def draw(args):
 def run_one(row, timeout):
     work = os.path.abspath(os.path.join("build", "mutants", row["id"]))
     shutil.rmtree(work, ignore_errors=True)
-    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"],
-                           capture_output=True, text=True, check=True).stdout.split()
-    for name in files:
-        if os.path.isfile(name):
-            os.makedirs(os.path.join(work, os.path.dirname(name)), exist_ok=True)
-            shutil.copy2(name, os.path.join(work, name))
+    os.makedirs(work)
+    archive = subprocess.run(["git", "archive", "--format=tar", "HEAD"], capture_output=True,
+                             check=True).stdout
+    subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
     path = os.path.join(work, row["file"])
     lines = open(path).read().split("\n")
     number = int(row["line"]) - 1
