@@ -127,20 +127,27 @@ rule covers own-rank flits in the local queue as well, but not local-port
 warps, whose lanes are 32-bit accesses granted bank by bank.
 
 *Waves.* A local warp is served in waves. In each cycle every bank takes
-the lowest pending lane that uses it. Lanes that read the same word are
-served by one access, so a warp whose lanes all read one word takes one
-wave. Lanes of a write that meet on one word are written in lane order,
-so the higher lane wins. A lane that loses its bank to a higher-priority
-requester stays pending and joins the next wave. A sub-word local write
-goes to the atomic pipeline as a merge.
+the lowest pending lane that uses it. The lanes that access one word are
+served by one access, led by the lowest of them, so a warp whose lanes
+all use one word takes one wave. For a read, every lane on the word gets
+the value of that read. For a write, the lanes are merged when the warp
+is loaded into the head: the byte enables are OR-ed, and each byte comes
+from the highest lane that enables it. The merged word is written in one
+bank cycle, or, if its merged enables do not cover all four bytes, it
+goes to the atomic pipeline as one merge, so no reader ever sees the
+word with only some of the lanes written. A merge over a word with an
+uncorrectable error writes nothing and sets the ``poison`` bit of every
+lane that enabled a byte of the word. A merged write that covers all four
+bytes replaces such a word even where each lane alone wrote part of it.
+A lane that loses its bank to a higher-priority requester stays pending
+and joins the next wave.
 
 *Same-address hold.* A plain read or write of a word that an operation in
 the atomic pipeline has read but not yet written waits until that write
 is done. Each head compares its own words with the words of the correct
 and execute stages before it asks for banks, so the compare stays off the
-grant path. A held lane of a warp does not lead its bank in that cycle,
-and every lane on the same word is held alike, so lanes of one word still
-go in lane order. The write stage needs no compare, because its write
+grant path. A held lane of a warp does not lead its bank in that cycle.
+The write stage needs no compare, because its write
 takes the bank. An operation does not wait for an operation ahead on
 its word, since it takes that operation's result by forwarding.
 
@@ -391,6 +398,14 @@ results with the host's floating-point arithmetic through DPI-C.
    * - ``error_count``
      - Three faulty words in one read give one report whose ``extra``
        field counts the other two
+   * - ``local_write_merge``
+     - Remote loads race one local write whose lanes meet on one word,
+       first two full lanes, then all 32 lanes with random byte enables
+       and a partial union in every other round. Every load returns the
+       word before or after the whole write, the word takes exactly one
+       bank write and at most one merge. Over an uncorrectable word, a
+       full union repairs it and a partial union poisons every enabling
+       lane
    * - ``reset_mid_traffic``
      - Reset during traffic, then zero memory and the first access after
        the sweep
@@ -456,5 +471,6 @@ Known limitations
   banks to remote traffic leaves the other banks idle in its next wave.
 * Timing at 533 MHz has not been checked by synthesis. The likely long
   paths are the warp head's per-bank lane selection into the grant chain
-  and the bank address multiplexers, and the correct stage of the atomic
-  pipeline.
+  and the bank address multiplexers, the correct stage of the atomic
+  pipeline, and the write merge when a warp is loaded (a word compare of
+  every lane pair, then a 32-way selection per byte of every lane).

@@ -132,6 +132,7 @@ module imd_target
   // Local warp head
   logic         [               Lanes-1:0]                             warp_range;
   logic         [               Lanes-1:0]                             warp_wait;
+  logic         [               Lanes-1:0][      LaneW-1:0]            warp_leader;
   banks_t                                                              warp_banks;
   logic         [               Banks-1:0][       RowW-1:0]            warp_rows;
   logic                                                                warp_write;
@@ -437,6 +438,7 @@ module imd_target
       .slot_index_i(lrsp_slot),
       .load_range_o(warp_range),
       .load_wait_o(warp_wait),
+      .load_leader_o(warp_leader),
       .plain_banks_o(warp_banks),
       .rows_o(warp_rows),
       .plain_write_o(warp_write),
@@ -467,6 +469,7 @@ module imd_target
       .alloc_i(warp_load),
       .alloc_range_i(warp_range),
       .alloc_wait_i(warp_wait),
+      .alloc_leader_i(warp_leader),
       .retire_i(warp_retire),
       .retire_slot_i(warp_slot),
       .read_lanes_i(warp_read_lanes),

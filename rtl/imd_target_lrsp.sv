@@ -18,6 +18,7 @@ module imd_target_lrsp
     input  logic                             alloc_i,
     input  logic      [Lanes-1:0]            alloc_range_i,
     input  logic      [Lanes-1:0]            alloc_wait_i,
+    input  logic      [Lanes-1:0][LaneW-1:0] alloc_leader_i,
     // Head retirement
     input  logic                             retire_i,
     input  logic      [SlotW-1:0]            retire_slot_i,
@@ -41,23 +42,24 @@ module imd_target_lrsp
   localparam int unsigned CountW = $clog2(Slots + 1);
 
   // Slot state
-  logic [ Slots-1:0]                  busy;
-  logic [ Slots-1:0]                  retired;
-  logic [ Slots-1:0][Lanes-1:0]       waiting;
-  logic [ Slots-1:0][Lanes-1:0]       range_err;
-  logic [ Slots-1:0][Lanes-1:0]       poison;
-  logic [ Slots-1:0][Lanes-1:0][31:0] data;
-  logic [ SlotW-1:0]                  alloc_ptr;
-  logic [ SlotW-1:0]                  drain_ptr;
-  logic [CountW-1:0]                  count;
-  logic                               pop;
+  logic [ Slots-1:0]                       busy;
+  logic [ Slots-1:0]                       retired;
+  logic [ Slots-1:0][Lanes-1:0]            waiting;
+  logic [ Slots-1:0][Lanes-1:0]            range_err;
+  logic [ Slots-1:0][Lanes-1:0]            poison;
+  logic [ Slots-1:0][Lanes-1:0][     31:0] data;
+  logic [ Slots-1:0][Lanes-1:0][LaneW-1:0] leader;
+  logic [ SlotW-1:0]                       alloc_ptr;
+  logic [ SlotW-1:0]                       drain_ptr;
+  logic [CountW-1:0]                       count;
+  logic                                    pop;
 
   // Read return registered for one cycle
-  logic                               capture_valid;
-  logic [ Lanes-1:0]                  capture_lanes;
-  logic [ Lanes-1:0][BankW-1:0]       capture_banks;
-  logic [ SlotW-1:0]                  capture_slot;
-  logic                               done_here;
+  logic                                    capture_valid;
+  logic [ Lanes-1:0]                       capture_lanes;
+  logic [ Lanes-1:0][BankW-1:0]            capture_banks;
+  logic [ SlotW-1:0]                       capture_slot;
+  logic                                    done_here;
 
   // A slot drained this cycle can be allocated again at once
   assign ready_o = (count != CountW'(Slots)) || pop;
@@ -121,6 +123,7 @@ module imd_target_lrsp
       range_err[alloc_ptr] <= alloc_range_i;
       poison[alloc_ptr]    <= '0;
       data[alloc_ptr]      <= '0;
+      leader[alloc_ptr]    <= alloc_leader_i;
     end
     if (capture_valid) begin
       for (int lane = 0; lane < Lanes; lane++) begin
@@ -130,8 +133,13 @@ module imd_target_lrsp
         end
       end
     end
+    // A merge stands for every lane of its word
     if (done_here) begin
-      poison[done_i.slot][done_i.lane] <= done_i.poison;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (leader[done_i.slot][lane] == done_i.lane) begin
+          poison[done_i.slot][lane] <= done_i.poison;
+        end
+      end
     end
   end
 

@@ -21,6 +21,7 @@ module imd_target_warp
     input  logic       [SlotW-1:0]            slot_index_i,
     output logic       [Lanes-1:0]            load_range_o,
     output logic       [Lanes-1:0]            load_wait_o,
+    output logic       [Lanes-1:0][LaneW-1:0] load_leader_o,
     // Plain bank access
     output logic       [Banks-1:0]            plain_banks_o,
     output logic       [Banks-1:0][ RowW-1:0] rows_o,
@@ -69,6 +70,11 @@ module imd_target_warp
   logic       [Lanes-1:0][      LaneW-1:0] load_leader;
   lanes_t                                  load_partial;
   lanes_t                                  load_pending;
+  logic       [Lanes-1:0][      Lanes-1:0] same_word;
+  lanes_t     [      3:0]                  byte_writers;
+  lanes_t     [      3:0]                  last_writer;
+  logic       [Lanes-1:0][            3:0] merged_byte_en;
+  logic       [Lanes-1:0][           31:0] merged_data;
 
   // Per-cycle wave
   logic       [Banks-1:0][      Lanes-1:0] on_bank;
@@ -82,19 +88,23 @@ module imd_target_warp
   lanes_t                                  pending_next;
   logic       [Banks-1:0][           31:0] bank_data;
 
-  // Check lanes and find lanes that read a word an earlier lane reads
+  // Check lanes and find lanes whose word an earlier lane also accesses
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       in_range[lane] = int'(req_i.word[lane]) < Words;
       usable[lane] = req_i.active[lane] && in_range[lane]
                      && (!req_i.write || req_i.byte_en[lane] != '0);
-      load_partial[lane] = req_i.write && req_i.byte_en[lane] != 4'hf;
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int other = 0; other < Lanes; other++) begin
+        same_word[lane][other] = usable[other] && req_i.word[other] == req_i.word[lane];
+      end
     end
     for (int lane = 0; lane < Lanes; lane++) begin
       duplicate[lane]   = 1'b0;
       load_leader[lane] = LaneW'(lane);
       for (int other = Lanes - 1; other >= 0; other--) begin
-        if (other < lane && usable[other] && req_i.word[other] == req_i.word[lane]) begin
+        if (other < lane && usable[lane] && same_word[lane][other]) begin
           duplicate[lane]   = 1'b1;
           load_leader[lane] = LaneW'(other);
         end
@@ -102,10 +112,47 @@ module imd_target_warp
     end
   end
 
-  // Writes to one word go in lane order, so only reads share a bank access
-  assign load_pending = req_i.write ? usable : usable & ~duplicate;
-  assign load_range_o = req_i.active & ~in_range;
-  assign load_wait_o  = req_i.write ? usable & load_partial : usable;
+  // Mark the highest lane writing each byte of its word
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int index = 0; index < 4; index++) begin
+        byte_writers[index][lane] = req_i.byte_en[lane][index];
+      end
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int index = 0; index < 4; index++) begin
+        lanes_t writers;
+        writers = same_word[lane] & byte_writers[index];
+        last_writer[index][lane] = usable[lane] && byte_writers[index][lane]
+                                   && ((writers >> lane) >> 1) == '0;
+      end
+    end
+  end
+
+  // Merge the lanes of a write that meet on one word, so the word takes one bank access
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_merge
+    always_comb begin
+      merged_data[lane] = '0;
+      for (int index = 0; index < 4; index++) begin
+        lanes_t sources;
+        sources = same_word[lane] & last_writer[index];
+        merged_byte_en[lane][index] = sources != '0;
+        for (int other = 0; other < Lanes; other++) begin
+          if (sources[other]) begin
+            merged_data[lane][8*index+:8] |= req_i.data[other][8*index+:8];
+          end
+        end
+      end
+    end
+
+    assign load_partial[lane] = req_i.write && merged_byte_en[lane] != 4'hf;
+  end
+
+  // Lanes on one word share one access, the lowest lane leading
+  assign load_pending  = usable & ~duplicate;
+  assign load_range_o  = req_i.active & ~in_range;
+  assign load_wait_o   = req_i.write ? load_pending & load_partial : usable;
+  assign load_leader_o = load_leader;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,8 +187,8 @@ module imd_target_warp
       head_active  <= usable;
       partial      <= load_partial;
       head_word    <= req_i.word;
-      head_byte_en <= req_i.byte_en;
-      head_data    <= req_i.data;
+      head_byte_en <= merged_byte_en;
+      head_data    <= merged_data;
       leader_lane  <= load_leader;
       head_slot    <= slot_index_i;
     end
@@ -153,8 +200,7 @@ module imd_target_warp
   logic unused_stage_fp;
   assign unused_stage_fp = correct_stage_i.fp ^ execute_stage_i.fp;
 
-  // Hold lanes whose word an operation ahead has read and not yet written. Every lane on that
-  // word is held alike, so lanes of one word still go in lane order.
+  // Hold lanes whose word an operation ahead has read and not yet written
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [PairW-1:0] pair;
@@ -272,6 +318,20 @@ module imd_target_warp
   assign busy_o = head_valid;
 
 `ifndef SYNTHESIS
+  logic pending_word_shared;
+  always_comb begin
+    pending_word_shared = 1'b0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int other = lane + 1; other < Lanes; other++) begin
+        if (pending[lane] && pending[other] && head_word[lane] == head_word[other]) begin
+          pending_word_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  one_access_per_word_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !pending_word_shared);
   grant_only_offered_a :
   assert property (@(posedge clk) disable iff (!rst_n) (plain_grant_i & ~plain_banks_o) == '0);
   op_grant_only_offered_a :

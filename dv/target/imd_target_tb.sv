@@ -338,6 +338,8 @@ module imd_target_tb;
   int     pair_withheld_cycles;
   int     bulk_partial_cycles;
   int     lane0_grant_cycle;
+  int     watch_word;
+  int     watch_writes;
 
   // Log entries and count the cycles in which each named hazard was in force
   always @(posedge clk) begin
@@ -376,6 +378,10 @@ module imd_target_tb;
       if (dut.u_warp.head_valid && dut.u_warp.granted[0]) begin
         lane0_grant_cycle = cycle;
       end
+      if (watch_word >= 0 && dut.bank_req[watch_word%Banks] && dut.bank_write[watch_word%Banks]
+          && int'(dut.bank_row[watch_word%Banks]) == watch_word / Banks) begin
+        watch_writes++;
+      end
     end
   end
 
@@ -386,6 +392,8 @@ module imd_target_tb;
     pair_withheld_cycles = 0;
     bulk_partial_cycles = 0;
     lane0_grant_cycle = -1;
+    watch_word = -1;
+    watch_writes = 0;
   endfunction
 
   // Entry cycle of the n-th operation on a word, or -1
@@ -747,12 +755,16 @@ module imd_target_tb;
     end
   endtask
 
-  // Local warp with expected data from the model, lanes applied in lane order
+  // Local warp with expected data from the model. The lanes of a write that meet on one word are
+  // merged first, the higher lane taking each byte, and the word is written once.
   task automatic local_warp(bit write, bit [Lanes-1:0] active,
                             bit [Lanes-1:0][WordOffsetW-1:0] words, bit [Lanes-1:0][3:0] byte_en,
                             bit [Lanes-1:0][31:0] data, bit capture = 1'b0);
-    local_item_t   item;
-    local_expect_t want;
+    local_item_t          item;
+    local_expect_t        want;
+    bit            [31:0] merged_data  [int];
+    bit            [ 3:0] merged_en    [int];
+    bit                   merged_poison[int];
     item.own = 1'b0;
     item.flit = '0;
     item.req = '0;
@@ -768,9 +780,18 @@ module imd_target_tb;
         if (int'(words[lane]) >= Words) begin
           want.rsp.range_err[lane] = 1'b1;
         end else if (write) begin
-          bit poison;
-          write_word(int'(words[lane]), byte_en[lane], data[lane], poison);
-          want.rsp.poison[lane] = poison;
+          int word;
+          word = int'(words[lane]);
+          if (!merged_en.exists(word)) begin
+            merged_data[word] = '0;
+            merged_en[word]   = '0;
+          end
+          for (int index = 0; index < 4; index++) begin
+            if (byte_en[lane][index]) begin
+              merged_data[word][8*index+:8] = data[lane][8*index+:8];
+            end
+          end
+          merged_en[word] = merged_en[word] | byte_en[lane];
         end else begin
           bit [31:0] value;
           bit        poison;
@@ -778,6 +799,17 @@ module imd_target_tb;
           want.rsp.data[lane]   = value;
           want.rsp.poison[lane] = poison;
         end
+      end
+    end
+    // Write each word once and give its poison to every lane that enabled a byte of it
+    foreach (merged_en[word]) begin
+      bit poison;
+      write_word(word, merged_en[word], merged_data[word], poison);
+      merged_poison[word] = poison;
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (write && active[lane] && int'(words[lane]) < Words && byte_en[lane] != '0) begin
+        want.rsp.poison[lane] = merged_poison[int'(words[lane])];
       end
     end
     local_expect.push_back(want);
@@ -945,6 +977,7 @@ module imd_target_tb;
     rsp_ready_percent = 100;
     lmem_ready_percent = 100;
     next_tag = 0;
+    clear_probes();
     run_all_tests();
     $display("target testbench: %0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) begin

@@ -1520,6 +1520,178 @@ task automatic test_error_count();
   end_test();
 endtask
 
+// ---------------------------------------------------------------------------------------------
+// Lanes of one local write on one word
+
+localparam int MergeBase = ScratchBase + 128;
+
+// Set a word through the local port and wait until it is written
+task automatic set_local_word(int word, bit [31:0] value);
+  local_warp(1'b1, 32'h1, {Lanes{WordOffsetW'(word)}}, {Lanes{4'hf}}, {Lanes{value}});
+  drain();
+endtask
+
+// Race remote loads against one local write whose lanes all go to one word. Every load must see
+// the word as it was before the write or after it, and the word takes one bank write.
+task automatic merge_round(int word, bit [Lanes-1:0] active, bit [Lanes-1:0][3:0] byte_en,
+                           bit [Lanes-1:0][31:0] data, int loads_before, int loads_after);
+  int        tags       [$];
+  bit [31:0] prior;
+  bit [31:0] result;
+  bit [ 3:0] written;
+  int        saw_prior;
+  int        saw_result;
+  bit [31:0] load_en;
+  prior   = memory[word];
+  written = '0;
+  for (int lane = 0; lane < Lanes; lane++) begin
+    if (active[lane]) begin
+      written = written | byte_en[lane];
+    end
+  end
+  load_en = 32'hf << (4 * (word % FlitWords));
+  clear_probes();
+  watch_word = word;
+
+  // Queue the loads on both sides of the write
+  for (int index = 0; index < loads_before; index++) begin
+    tags.push_back(next_tag);
+    load(StreamOrdered, remote_source(), word / FlitWords, load_en, 1'b1);
+  end
+  repeat (loads_before) @(negedge clk);
+  local_warp(1'b1, active, {Lanes{WordOffsetW'(word)}}, byte_en, data);
+  result = memory[word];
+  for (int index = 0; index < loads_after; index++) begin
+    tags.push_back(next_tag);
+    load(StreamOrdered, remote_source(), word / FlitWords, load_en, 1'b1);
+  end
+  drain();
+
+  // Check every load against the two values the word may hold
+  saw_prior  = 0;
+  saw_result = 0;
+  foreach (tags[index]) begin
+    bit [31:0] seen;
+    seen = captured[tags[index]].data[32*(word%FlitWords)+:32];
+    if (seen == prior) begin
+      saw_prior++;
+    end
+    if (seen == result) begin
+      saw_result++;
+    end
+    if (seen != prior && seen != result) begin
+      fail($sformatf("a load of word %0d saw %h, expected %h or %h", word, seen, prior, result));
+    end
+    if (captured[tags[index]].poison != '0) begin
+      fail($sformatf("a load of word %0d returned poison", word));
+    end
+  end
+
+  // Check the bank writes and the merges of the word
+  if (watch_writes != int'(written != '0)) begin
+    fail($sformatf("word %0d took %0d bank writes for one request", word, watch_writes));
+  end
+  if (entry_cycle(
+          word, int'(written != 4'hf && written != '0), int'(imd_target_pkg::AopMerge)
+      ) != -1) begin
+    fail($sformatf("word %0d took more merges than one", word));
+  end
+  if (written != 4'hf && written != '0 && entry_cycle(
+          word, 0, int'(imd_target_pkg::AopMerge)
+      ) == -1) begin
+    fail($sformatf("a partial write of word %0d was not merged", word));
+  end
+  $display("  word %0d bytes %b: %0d loads saw %h before the write, %0d saw %h after", word,
+           written, saw_prior, prior, saw_result, result);
+  clear_probes();
+endtask
+
+task automatic test_local_write_merge();
+  begin_test("local_write_merge");
+  start_traffic();
+  net_gap_percent   = 0;
+  local_gap_percent = 0;
+
+  // Two full lanes on one word: the higher lane wins the whole word
+  for (int round = 0; round < 8; round++) begin
+    bit [Lanes-1:0][31:0] data;
+    int word;
+    word = MergeBase * FlitWords + 7 + Banks * round;
+    set_local_word(word, 32'h5000_0007);
+    data = '0;
+    data[0] = 32'h6000_0007;
+    data[5] = 32'h7000_0007;
+    merge_round(word, 32'h21, {Lanes{4'hf}}, data, round % 4, 12);
+    local_check_words(word, 1);
+    drain();
+  end
+
+  // All lanes on one word with random byte enables; odd rounds leave one byte unwritten
+  for (int round = 0; round < 24; round++) begin
+    bit [Lanes-1:0][31:0] data;
+    bit [Lanes-1:0][ 3:0] byte_en;
+    bit [Lanes-1:0]       active;
+    bit [      3:0]       keep;
+    int                   word;
+    word = (MergeBase + 8) * FlitWords + round % FlitWords + Banks * round;
+    set_local_word(word, $urandom());
+    keep   = (round % 2 == 1) ? ~(4'h1 << $urandom_range(3)) : 4'hf;
+    active = (round % 3 == 2) ? $urandom() | 32'h1 : '1;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      data[lane]    = $urandom();
+      byte_en[lane] = 4'($urandom_range(15)) & keep;
+    end
+    merge_round(word, active, byte_en, data, round % 5, 16);
+    local_check_words(word, 1);
+    drain();
+  end
+
+  // Over an uncorrectable word the merged enables decide: a full union replaces the word
+  err_log.delete();
+  begin
+    bit [Lanes-1:0][31:0] data;
+    bit [Lanes-1:0][3:0] byte_en;
+    int word;
+    word = (MergeBase + 120) * FlitWords + 3;
+    inject_on_word(word, 1'b1, 32'h1111_2222);
+    data = '0;
+    byte_en = '0;
+    data[0] = 32'haaaa_bbbb;
+    byte_en[0] = 4'h3;
+    data[5] = 32'hcccc_dddd;
+    byte_en[5] = 4'hc;
+    local_warp(1'b1, 32'h21, {Lanes{WordOffsetW'(word)}}, byte_en, data);
+    local_check_words(word, 1);
+    drain();
+    if (count_errors(ErrUncorrected, word * 4) != 0) begin
+      fail("a write that covers the whole word read the uncorrectable word");
+    end
+  end
+
+  // A partial union is one merge: every lane that enabled a byte is poisoned, and nothing written
+  begin
+    bit [Lanes-1:0][31:0] data;
+    bit [Lanes-1:0][3:0] byte_en;
+    int word;
+    word = (MergeBase + 121) * FlitWords + 6;
+    inject_on_word(word, 1'b1, 32'h3333_4444);
+    data = '0;
+    byte_en = '0;
+    data[2] = 32'h0000_00ee;
+    byte_en[2] = 4'h1;
+    data[9] = 32'h00ff_0000;
+    byte_en[9] = 4'h4;
+    local_warp(1'b1, 32'h1204, {Lanes{WordOffsetW'(word)}}, byte_en, data);
+    local_check_words(word, 1);
+    drain();
+    if (Cfg.ecc && count_errors(ErrUncorrected, word * 4) == 0) begin
+      fail("the merge over the uncorrectable word was not reported");
+    end
+    set_local_word(word, 32'h0);
+  end
+  end_test();
+endtask
+
 task automatic run_all_tests();
   string only;
   // Run one test alone with +test=<task name>
@@ -1552,6 +1724,7 @@ task automatic run_all_tests();
       "test_msg_bulk_ack_order": test_msg_bulk_ack_order();
       "test_error_count": test_error_count();
       "test_reset_mid_traffic": test_reset_mid_traffic();
+      "test_local_write_merge": test_local_write_merge();
       default: $fatal(1, "no test named %s", only);
     endcase
     return;
@@ -1580,5 +1753,6 @@ task automatic run_all_tests();
   test_pipe_scrub_after_load();
   test_msg_bulk_ack_order();
   test_error_count();
+  test_local_write_merge();
   test_reset_mid_traffic();
 endtask
