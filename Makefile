@@ -72,9 +72,15 @@ test: test-units test-top
 
 test-units: test-router test-target test-alu test-ctrl
 
-# Run every CI stage in one parallel make, keeping on past a failure
+# Run the CI stages one after another, keeping on past a failure. Parallel jobs are capped
+# because a testbench build of the target takes up to 6 GB in the C++ compiler.
+CI_JOBS ?= 3
 ci:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) lint elab test mutants
+	@failed=0; \
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) lint elab || failed=1; \
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) test || failed=1; \
+	$(MAKE) --no-print-directory -k mutants MUTANT_JOBS=2 || failed=1; \
+	exit $$failed
 
 clean:
 	rm -rf $(BUILD)
