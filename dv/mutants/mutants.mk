@@ -3,4 +3,4 @@
 MUTANT_JOBS ?= 4
 
 mutants:
-	@python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
+	@python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --timeout 1800
