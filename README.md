@@ -116,6 +116,6 @@ Each line is a failing test, a missed target or a feature not yet built. Failing
 - Not built: block exit and the watchdog. The exit request is never acknowledged, and the watchdog registers are unmapped.
 - Not built: `make synth`, `make pnr` and the `syn/` folder. No timing at 533 MHz has been measured. Gate-level estimates made while designing put the router's allocation stage at 51 two-input gate levels and the SECDED correction plus floating-point alignment at about 1.5 ns, both of which need checking in the flow.
 - Not built: the `coverage` and `formal` CI targets, which follow once every unit runs at the top level.
-- Mutants: the shares of the router, the arithmetic, the control unit, the target agent and the request agent are drawn (14 rows); the units not built yet get theirs when their tests first pass. Two rows are waived as equivalent, with the reason in the table. Two request-agent mutants survive and are listed in `dv/known_failures.txt`: M07 breaks the reset of the injected-write report, which only the scope unit will read, and M09 swaps the order of the two symmetric staging buffers after reset, for which no test and no equivalence proof exists yet.
+- Mutants: the shares of the router, the arithmetic, the control unit, the target agent and the request agent are drawn (14 rows). The units not built yet get theirs when their tests first pass. Two rows are waived as equivalent, with the reason in the table. Three survivors are listed in `dv/known_failures.txt` and still need a test or an equivalence proof. M07 breaks the reset of the injected-write report, which only the scope unit will read. M09 swaps the order of the two symmetric staging buffers after reset. M14 changes the default of the bulk queue's push entry. M10, M11 and M12 had no clean run before this release, so `make mutants` gives their outcome.
 - `CE_COUNT` is exact only when each node reports at most one error per cycle, because a target reports further errors of a cycle by count, without their kind.
 - The request router's output buffers hold 28 flits per output, about 163 kbit of flops at 16 ports, which the 75% burst target needed. A RAM cannot replace them because two flits can land in one cycle.
