@@ -280,6 +280,18 @@ package imd_pkg;
     logic double_bit;
   } ecc_inject_t;
 
+  // What the watchdog watches in one node; start marks an item that became busy this cycle
+  typedef struct packed {
+    logic [MaxTrackers-1:0] tracker_busy;
+    logic [MaxTrackers-1:0] tracker_start;
+    logic [Copies-1:0]      copy_busy;
+    logic [Copies-1:0]      copy_start;
+    logic                   fence_busy;
+    logic                   fence_start;
+    logic [Warps-1:0]       wait_busy;
+    logic [Warps-1:0]       wait_start;
+  } watch_t;
+
   // Error log event kinds
   typedef enum logic [2:0] {
     ErrNone        = 3'd0,
