@@ -103,6 +103,47 @@ module imd_node
   logic ordered_credit_available;
   logic rsp_credit_available;
 
+  // Bulk engine, request-channel mux and local-port merge
+  logic                    bulk_cmd_valid;
+  logic                    bulk_cmd_ready;
+  logic                    bulk_done_valid;
+  logic                    bulk_done_ready;
+  wrsp_t                   bulk_done;
+  logic                    stand_in_valid;
+  logic                    stand_in_ready;
+  wrsp_t                   stand_in_done;
+  logic                    side_is_bulk;
+  logic                    done_prefer_bulk_q;
+  logic                    done_take_bulk;
+  logic                    bulk_read_valid;
+  logic                    bulk_read_ready;
+  lmem_req_t               bulk_read;
+  logic                    bulk_read_rsp_valid;
+  lmem_rsp_t               bulk_read_rsp;
+  logic                    bulk_net_valid;
+  logic                    bulk_net_ready;
+  req_flit_t               bulk_net_flit;
+  logic                    bulk_ack_valid;
+  logic                    bulk_credit_available;
+  logic                    ordered_can_send;
+  logic                    bulk_can_send;
+  logic                    send_prefer_bulk_q;
+  logic                    send_bulk;
+  logic                    target_lmem_valid;
+  lmem_req_t               target_lmem_req;
+  logic                    target_lmem_rsp_valid;
+  logic                    target_lmem_rsp_ready;
+  lmem_rsp_t               target_lmem_rsp;
+  logic                    unused_bulk_count_valid;
+  logic [MaxSms-1:0]       unused_bulk_count_mask;
+  logic                    unused_bulk_acked_valid;
+  logic [SmW-1:0]          unused_bulk_acked_source;
+  logic                    unused_bulk_acked_epoch;
+  logic [MaxSms-1:0]       unused_bulk_busy_dest;
+  logic                    unused_bulk_idle;
+  logic [Copies-1:0]       unused_copy_busy;
+  logic [Copies-1:0]       unused_copy_start;
+
   // Request agent
   imd_req_agent #(
     .Cfg(Cfg),
@@ -159,11 +200,36 @@ module imd_node
     .available_o(ordered_credit_available)
   );
 
-  assign agent_net_ready = ordered_credit_available;
-  assign req_out_valid_o = agent_net_valid && agent_net_ready;
-  assign req_out_channel_o = 1'(ChannelOrdered);
-  assign req_out_dest_o = agent_net_flit.dest[Sms-1:0];
-  assign req_out_flit_o = agent_net_flit;
+  // Bulk channel credit toward the request router
+  imd_credit #(
+    .Credits(RouterInDepth)
+  ) u_bulk_credit (
+    .clk(clk),
+    .rst_n(rst_n),
+    .take_i(bulk_net_valid && bulk_net_ready),
+    .return_i(req_out_credit_i[ChannelBulk]),
+    .available_o(bulk_credit_available)
+  );
+
+  // Share the request link between the channels, rotating when both can send
+  assign ordered_can_send = agent_net_valid && ordered_credit_available;
+  assign bulk_can_send = bulk_net_valid && bulk_credit_available;
+  assign send_bulk = bulk_can_send && (!ordered_can_send || send_prefer_bulk_q);
+  assign agent_net_ready = ordered_credit_available && !send_bulk;
+  assign bulk_net_ready = bulk_credit_available && send_bulk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_prefer_bulk_q <= 1'b0;
+    end else if (ordered_can_send && bulk_can_send) begin
+      send_prefer_bulk_q <= !send_bulk;
+    end
+  end
+
+  assign req_out_valid_o = ordered_can_send || bulk_can_send;
+  assign req_out_channel_o = send_bulk ? 1'(ChannelBulk) : 1'(ChannelOrdered);
+  assign req_out_flit_o = send_bulk ? bulk_net_flit : agent_net_flit;
+  assign req_out_dest_o = req_out_flit_o.dest[Sms-1:0];
 
   // Target agent
   imd_target #(
@@ -188,12 +254,12 @@ module imd_node
     .own_valid_i(own_valid),
     .own_ready_o(own_ready),
     .own_flit_i(own_flit),
-    .lmem_req_valid_i(lmem_req_valid_i && !own_hold),
+    .lmem_req_valid_i(target_lmem_valid),
     .lmem_req_ready_o(target_lmem_ready),
-    .lmem_req_i(lmem_req_i),
-    .lmem_rsp_valid_o(lmem_rsp_valid_o),
-    .lmem_rsp_ready_i(lmem_rsp_ready_i),
-    .lmem_rsp_o(lmem_rsp_o),
+    .lmem_req_i(target_lmem_req),
+    .lmem_rsp_valid_o(target_lmem_rsp_valid),
+    .lmem_rsp_ready_i(target_lmem_rsp_ready),
+    .lmem_rsp_o(target_lmem_rsp),
     .rsp_valid_o(target_rsp_valid),
     .rsp_ready_i(target_rsp_ready),
     .rsp_flit_o(target_rsp_flit),
@@ -201,8 +267,77 @@ module imd_node
     .err_o(err_o[0])
   );
 
-  // Hold the local port while an own-rank flit is between the ports
-  assign lmem_req_ready_o = target_lmem_ready && !own_hold;
+  // Merge the SM's local port and the bulk reads; both wait while an own-rank flit is between the ports
+  imd_lmem_mux #(
+    .lmem_req_t(lmem_req_t),
+    .lmem_rsp_t(lmem_rsp_t)
+  ) u_lmem_mux (
+    .clk(clk),
+    .rst_n(rst_n),
+    .hold_i(own_hold),
+    .sm_req_valid_i(lmem_req_valid_i),
+    .sm_req_ready_o(lmem_req_ready_o),
+    .sm_req_i(lmem_req_i),
+    .sm_rsp_valid_o(lmem_rsp_valid_o),
+    .sm_rsp_ready_i(lmem_rsp_ready_i),
+    .sm_rsp_o(lmem_rsp_o),
+    .bulk_req_valid_i(bulk_read_valid),
+    .bulk_req_ready_o(bulk_read_ready),
+    .bulk_req_i(bulk_read),
+    .bulk_rsp_valid_o(bulk_read_rsp_valid),
+    .bulk_rsp_o(bulk_read_rsp),
+    .target_req_valid_o(target_lmem_valid),
+    .target_req_ready_i(target_lmem_ready),
+    .target_req_o(target_lmem_req),
+    .target_rsp_valid_i(target_lmem_rsp_valid),
+    .target_rsp_ready_o(target_lmem_rsp_ready),
+    .target_rsp_i(target_lmem_rsp)
+  );
+
+  // Bulk copy engine; scope counting, epoch and exit holds are tied off until those units land
+  assign bulk_ack_valid = rsp_in_valid_i && (rsp_in_flit_i.kind == RspBulkAck);
+
+  imd_bulk #(
+    .Cfg(Cfg),
+    .issue_cmd_t(issue_cmd_t),
+    .wrsp_t(wrsp_t),
+    .req_flit_t(req_flit_t),
+    .rsp_flit_t(rsp_flit_t),
+    .lmem_req_t(lmem_req_t),
+    .lmem_rsp_t(lmem_rsp_t)
+  ) u_bulk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .node_id_i(node_id_i),
+    .node_cfg_i(node_cfg_i),
+    .epoch_i(1'b0),
+    .cmd_valid_i(bulk_cmd_valid),
+    .cmd_ready_o(bulk_cmd_ready),
+    .cmd_i(side_cmd),
+    .done_valid_o(bulk_done_valid),
+    .done_ready_i(bulk_done_ready),
+    .done_o(bulk_done),
+    .read_valid_o(bulk_read_valid),
+    .read_ready_i(bulk_read_ready),
+    .read_o(bulk_read),
+    .read_rsp_valid_i(bulk_read_rsp_valid),
+    .read_rsp_i(bulk_read_rsp),
+    .net_valid_o(bulk_net_valid),
+    .net_ready_i(bulk_net_ready),
+    .net_flit_o(bulk_net_flit),
+    .ack_valid_i(bulk_ack_valid),
+    .ack_flit_i(rsp_in_flit_i),
+    .count_valid_o(unused_bulk_count_valid),
+    .count_mask_o(unused_bulk_count_mask),
+    .acked_valid_o(unused_bulk_acked_valid),
+    .acked_source_o(unused_bulk_acked_source),
+    .acked_epoch_o(unused_bulk_acked_epoch),
+    .hold_dest_i('0),
+    .busy_dest_o(unused_bulk_busy_dest),
+    .idle_o(unused_bulk_idle),
+    .copy_busy_o(unused_copy_busy),
+    .copy_start_o(unused_copy_start)
+  );
 
   // Response credit toward the response router
   imd_credit #(
@@ -229,26 +364,45 @@ module imd_node
     end
   end
 
-  // Answer fences, cluster-barrier, barrier-wait and bulk instructions as unsupported
-  // until the scope, barrier and bulk units are built
+  // Route bulk instructions to the bulk engine
+  assign side_is_bulk = (side_cmd.op == OpBulk);
+  assign bulk_cmd_valid = side_valid && side_is_bulk;
+  assign side_ready = side_is_bulk ? bulk_cmd_ready : stand_in_ready;
+
+  // Answer fences, cluster-barrier and barrier-wait instructions as unsupported
+  // until the scope and barrier units are built
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      side_done_valid <= 1'b0;
-      side_done       <= '0;
-    end else if (side_valid && side_ready) begin
-      side_done_valid       <= 1'b1;
-      side_done             <= '0;
-      side_done.op          <= side_cmd.op;
-      side_done.warp        <= side_cmd.warp;
-      side_done.status      <= StUnsupported;
-      side_done.lane_status <= {Lanes{StUnsupported}};
-      side_done.last        <= 1'b1;
-    end else if (side_done_ready) begin
-      side_done_valid <= 1'b0;
+      stand_in_valid <= 1'b0;
+      stand_in_done  <= '0;
+    end else if (side_valid && !side_is_bulk && stand_in_ready) begin
+      stand_in_valid            <= 1'b1;
+      stand_in_done             <= '0;
+      stand_in_done.op          <= side_cmd.op;
+      stand_in_done.warp        <= side_cmd.warp;
+      stand_in_done.status      <= StUnsupported;
+      stand_in_done.lane_status <= {Lanes{StUnsupported}};
+      stand_in_done.last        <= 1'b1;
+    end else if (side_done_ready && !done_take_bulk) begin
+      stand_in_valid <= 1'b0;
     end
   end
 
-  assign side_ready = !side_done_valid || side_done_ready;
+  assign stand_in_ready = !stand_in_valid || (side_done_ready && !done_take_bulk);
+
+  // Merge completions, rotating when both wait
+  assign done_take_bulk = bulk_done_valid && (!stand_in_valid || done_prefer_bulk_q);
+  assign side_done_valid = bulk_done_valid || stand_in_valid;
+  assign side_done = done_take_bulk ? bulk_done : stand_in_done;
+  assign bulk_done_ready = side_done_ready && done_take_bulk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_prefer_bulk_q <= 1'b0;
+    end else if (side_done_ready && bulk_done_valid && stand_in_valid) begin
+      done_prefer_bulk_q <= !done_take_bulk;
+    end
+  end
 
   // Nothing to drain or invalidate until the scope unit is built
   assign l1_drain_req_o = 1'b0;
@@ -259,9 +413,19 @@ module imd_node
   assign exit_status_o = StOk;
 
 `ifndef SYNTHESIS
-  ordered_send_has_credit_a :
+  ordered_dest_onehot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   req_out_valid_o |-> $onehot(req_out_dest_o));
+                   req_out_valid_o && !send_bulk |-> $onehot(req_out_dest_o));
+  bulk_dest_in_cluster_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_out_valid_o && send_bulk |-> req_out_dest_o != '0 &&
+                   (req_out_flit_o.dest >> Sms) == '0);
+  bulk_unicast_without_mcast_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_out_valid_o && send_bulk && !Cfg.mcast |-> $onehot(req_out_dest_o));
+  one_channel_sent_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(agent_net_valid && agent_net_ready && bulk_net_valid && bulk_net_ready));
   rsp_dest_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rsp_out_valid_o |-> int'(target_rsp_flit.dest) < Sms);

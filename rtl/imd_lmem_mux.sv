@@ -1,0 +1,103 @@
+// Local port merge
+
+module imd_lmem_mux #(
+  parameter type         lmem_req_t = imd_pkg::lmem_req_t,
+  parameter type         lmem_rsp_t = imd_pkg::lmem_rsp_t,
+  parameter int unsigned Pending    = 8
+) (
+  input  logic      clk,
+  input  logic      rst_n,
+  // Hold both requesters while an own-rank flit is between the ports
+  input  logic      hold_i,
+  // SM local port
+  input  logic      sm_req_valid_i,
+  output logic      sm_req_ready_o,
+  input  lmem_req_t sm_req_i,
+  output logic      sm_rsp_valid_o,
+  input  logic      sm_rsp_ready_i,
+  output lmem_rsp_t sm_rsp_o,
+  // Bulk engine packet reads; the engine reserves space, so it takes every response at once
+  input  logic      bulk_req_valid_i,
+  output logic      bulk_req_ready_o,
+  input  lmem_req_t bulk_req_i,
+  output logic      bulk_rsp_valid_o,
+  output lmem_rsp_t bulk_rsp_o,
+  // Target local port
+  output logic      target_req_valid_o,
+  input  logic      target_req_ready_i,
+  output lmem_req_t target_req_o,
+  input  logic      target_rsp_valid_i,
+  output logic      target_rsp_ready_o,
+  input  lmem_rsp_t target_rsp_i
+);
+
+  localparam int unsigned CountW = $clog2(Pending + 1);
+
+  logic              prefer_bulk_q;
+  logic              take_bulk;
+  logic              open;
+  logic              accept;
+  logic              owner_ready;
+  logic              owner_valid;
+  logic              owner_bulk;
+  logic [CountW-1:0] owner_count;
+  logic              rsp_pop;
+
+  // Pick a requester, rotating when both wait
+  assign open = !hold_i && owner_ready;
+  assign take_bulk = bulk_req_valid_i && (!sm_req_valid_i || prefer_bulk_q);
+
+  assign target_req_valid_o = open && (sm_req_valid_i || bulk_req_valid_i);
+  assign target_req_o = take_bulk ? bulk_req_i : sm_req_i;
+  assign accept = target_req_valid_o && target_req_ready_i;
+  assign sm_req_ready_o = open && target_req_ready_i && !take_bulk;
+  assign bulk_req_ready_o = open && target_req_ready_i && take_bulk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_bulk_q <= 1'b0;
+    end else if (accept && sm_req_valid_i && bulk_req_valid_i) begin
+      prefer_bulk_q <= !take_bulk;
+    end
+  end
+
+  // Remember the owner of every accepted request
+  imd_fifo #(
+    .entry_t(logic),
+    .Depth(Pending)
+  ) u_owner (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push_valid_i(accept),
+    .push_ready_o(owner_ready),
+    .push_data_i(take_bulk),
+    .pop_valid_o(owner_valid),
+    .pop_ready_i(rsp_pop),
+    .pop_data_o(owner_bulk),
+    .count_o(owner_count)
+  );
+
+  // Steer responses in acceptance order
+  assign sm_rsp_valid_o = target_rsp_valid_i && !owner_bulk;
+  assign sm_rsp_o = target_rsp_i;
+  assign bulk_rsp_valid_o = target_rsp_valid_i && owner_bulk;
+  assign bulk_rsp_o = target_rsp_i;
+  assign target_rsp_ready_o = owner_bulk || sm_rsp_ready_i;
+  assign rsp_pop = target_rsp_valid_i && target_rsp_ready_o;
+
+`ifndef SYNTHESIS
+  owner_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) target_rsp_valid_i |-> owner_valid);
+  no_grant_while_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hold_i |-> !sm_req_ready_o && !bulk_req_ready_o);
+  one_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sm_req_ready_o && bulk_req_ready_o));
+  bulk_held_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bulk_req_valid_i && !bulk_req_ready_o |=> bulk_req_valid_i);
+  owner_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(owner_count) <= int'(Pending));
+`endif
+
+endmodule
