@@ -15,6 +15,7 @@ rtl/imd_fp_round.sv
 rtl/imd_age_arb.sv
 rtl/imd_router_queue.sv
 rtl/imd_router_output.sv
+rtl/imd_mcast.sv
 rtl/imd_router.sv
 rtl/imd_req_ram_fifo.sv
 rtl/imd_req_tracker.sv

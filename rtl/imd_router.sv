@@ -6,6 +6,8 @@ module imd_router #(
     parameter  int unsigned InDepth    = imd_pkg::RouterInDepth,
     parameter  int unsigned OutCredits = imd_pkg::TargetQueueDepth,
     parameter  type         flit_t     = imd_pkg::req_flit_t,
+    // Fork bulk-channel flits with several destinations (request network of MCAST builds)
+    parameter  bit          Multicast  = 1'b0,
     localparam int unsigned ChannelW   = (Channels > 1) ? $clog2(Channels) : 1
 ) (
     input  logic                            clk,
@@ -27,8 +29,10 @@ module imd_router #(
   localparam int unsigned OutReserve = 4;
   localparam int unsigned FifoCountW = $clog2(InDepth + 1);
   localparam int unsigned PortW = $clog2(Ports);
+  localparam int unsigned BulkChannel = (Channels > 1) ? imd_pkg::ChannelBulk : 0;
 
   typedef struct packed {
+    logic             multi;
     logic [Ports-1:0] dest;
     flit_t            flit;
   } entry_t;
@@ -57,6 +61,19 @@ module imd_router #(
   logic   [   Ports-1:0][   Ports-1:0]                 first;
   logic   [   Ports-1:0][   Ports-1:0]                 second;
   logic   [   Ports-1:0]                               granted;
+  logic   [   Ports-1:0][   Ports-1:0]                 second_kept;
+  logic   [   Ports-1:0][         1:0][     Ports-1:0] select_next;
+
+  // Multicast stages
+  logic   [   Ports-1:0]                               stage_valid;
+  logic   [   Ports-1:0][   Ports-1:0]                 stage_request;
+  logic   [   Ports-1:0][      AgeW-1:0]               stage_age;
+  flit_t  [   Ports-1:0]                               stage_flit;
+  logic   [   Ports-1:0]                               stage_offered;
+  logic   [   Ports-1:0]                               stage_load;
+  logic   [   Ports-1:0]                               stage_fork;
+  logic   [   Ports-1:0]                               reserved;
+  logic   [   Ports-1:0][   Ports-1:0]                 holder;
 
   // Traversal
   flit_t  [   Ports-1:0]                               switch_flit_q;
@@ -83,7 +100,11 @@ module imd_router #(
           .rst_n       (rst_n),
           .push_valid_i(push[port][channel]),
           .push_ready_o(push_ready[port][channel]),
-          .push_data_i ('{dest: in_dest_i[port], flit: in_flit_i[port]}),
+          .push_data_i ('{
+              multi: Multicast && !$onehot(in_dest_i[port]),
+              dest: in_dest_i[port],
+              flit: in_flit_i[port]
+          }),
           .pop_valid_o (head_valid[port][channel]),
           .pop_ready_i (pop[port][channel]),
           .pop_data_o  (head[port][channel]),
@@ -101,9 +122,15 @@ module imd_router #(
         end
       end
 
-      // Offer only heads whose output queue has room
-      assign eligible[port][channel] = head_valid[port][channel] &&
-          |(head[port][channel].dest & room_by_channel[channel]);
+      // Offer only heads whose output queue has room; a multicast head offers from its stage
+      if (Multicast && channel == BulkChannel) begin : g_bulk
+        assign eligible[port][channel] = stage_valid[port] ? |stage_request[port] :
+            head_valid[port][channel] && !head[port][channel].multi &&
+            |(head[port][channel].dest & room_by_channel[channel]);
+      end else begin : g_plain
+        assign eligible[port][channel] = head_valid[port][channel] &&
+            |(head[port][channel].dest & room_by_channel[channel]);
+      end
     end
   end
 
@@ -148,8 +175,62 @@ module imd_router #(
     end
 
     assign offer_valid[port] = |eligible[port];
-    assign offer_dest[port]  = head[port][offer_channel[port]].dest;
-    assign offer_age[port]   = age_q[port][offer_channel[port]];
+    assign stage_offered[port] = offer_valid[port] && stage_valid[port] &&
+        (offer_channel[port] == ChannelW'(BulkChannel));
+    assign offer_dest[port] = stage_offered[port] ? stage_request[port] :
+        head[port][offer_channel[port]].dest;
+    assign offer_age[port] = stage_offered[port] ? stage_age[port] : age_q[port][offer_channel[port]];
+  end
+
+  // Replicate multicast flits in the request network only
+  if (Multicast) begin : g_mcast
+    logic  [Ports-1:0]            bulk_valid;
+    logic  [Ports-1:0]            bulk_multi;
+    logic  [Ports-1:0][Ports-1:0] bulk_dest;
+    flit_t [Ports-1:0]            bulk_flit;
+
+    always_comb begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        bulk_valid[port] = head_valid[port][BulkChannel];
+        bulk_multi[port] = head[port][BulkChannel].multi;
+        bulk_dest[port]  = head[port][BulkChannel].dest;
+        bulk_flit[port]  = head[port][BulkChannel].flit;
+      end
+    end
+
+    imd_mcast #(
+        .Ports (Ports),
+        .AgeW  (AgeW),
+        .flit_t(flit_t)
+    ) u_mcast (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .head_valid_i   (bulk_valid),
+        .head_multi_i   (bulk_multi),
+        .head_dest_i    (bulk_dest),
+        .head_flit_i    (bulk_flit),
+        .room_i         (room_by_channel[BulkChannel]),
+        .stage_offered_i(stage_offered),
+        .first_i        (first),
+        .second_i       (second),
+        .stage_valid_o  (stage_valid),
+        .stage_request_o(stage_request),
+        .stage_age_o    (stage_age),
+        .stage_flit_o   (stage_flit),
+        .load_o         (stage_load),
+        .fork_o         (stage_fork),
+        .reserved_o     (reserved),
+        .holder_o       (holder)
+    );
+  end else begin : g_unicast
+    assign stage_valid = '0;
+    assign stage_request = '0;
+    assign stage_age = '0;
+    assign stage_flit = '0;
+    assign stage_load = '0;
+    assign stage_fork = '0;
+    assign reserved = '0;
+    assign holder = '0;
   end
 
   // Compare ages once for all outputs
@@ -181,17 +262,29 @@ module imd_router #(
     );
   end
 
+  // Drop the second grant of an output that holds a credit for a multicast
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      second_kept[port] = second[port] & ~{Ports{reserved[port]}};
+    end
+  end
+
+  // A grant to a multicast stage only holds a credit, unless it completes the fork
   always_comb begin
     granted = '0;
     for (int unsigned port = 0; port < Ports; port++) begin
-      granted |= first[port] | second[port];
+      granted |= first[port] | second_kept[port];
     end
+    granted = (granted & ~stage_offered) | stage_fork;
   end
 
   always_comb begin
     pop = '0;
     for (int unsigned port = 0; port < Ports; port++) begin
-      pop[port][offer_channel[port]] = granted[port];
+      pop[port][offer_channel[port]] = granted[port] && !stage_offered[port];
+      if (stage_load[port]) begin
+        pop[port][BulkChannel] = 1'b1;
+      end
     end
   end
 
@@ -199,8 +292,18 @@ module imd_router #(
   always_ff @(posedge clk) begin
     for (int unsigned port = 0; port < Ports; port++) begin
       if (granted[port]) begin
-        switch_flit_q[port] <= head[port][offer_channel[port]].flit;
+        switch_flit_q[port] <= stage_offered[port] ? stage_flit[port] :
+            head[port][offer_channel[port]].flit;
       end
+    end
+  end
+
+  // Fill the two write slots of each output; a fork takes the second slot of an output it held
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      select_next[port][0] = first[port] & (~stage_offered | stage_fork);
+      select_next[port][1] = reserved[port] ? (holder[port] & stage_fork) :
+          (second[port] & (~stage_offered | stage_fork));
     end
   end
 
@@ -209,8 +312,8 @@ module imd_router #(
     for (int unsigned port = 0; port < Ports; port++) begin
       grant_channel[port] = '0;
       for (int unsigned source = 0; source < Ports; source++) begin
-        grant_channel[port][0] |= offer_channel[source] & {ChannelW{first[port][source]}};
-        grant_channel[port][1] |= offer_channel[source] & {ChannelW{second[port][source]}};
+        grant_channel[port][0] |= offer_channel[source] & {ChannelW{select_next[port][0][source]}};
+        grant_channel[port][1] |= offer_channel[source] & {ChannelW{select_next[port][1][source]}};
       end
     end
   end
@@ -223,10 +326,10 @@ module imd_router #(
       in_credit_q    <= '0;
     end else begin
       for (int unsigned port = 0; port < Ports; port++) begin
-        select_q[port][0] <= first[port];
-        select_q[port][1] <= second[port];
-        slot_valid_q[port][0] <= |first[port];
-        slot_valid_q[port][1] <= |second[port];
+        select_q[port][0] <= select_next[port][0];
+        select_q[port][1] <= select_next[port][1];
+        slot_valid_q[port][0] <= |select_next[port][0];
+        slot_valid_q[port][1] <= |select_next[port][1];
       end
       slot_channel_q <= grant_channel;
       in_credit_q    <= pop;
@@ -300,7 +403,8 @@ module imd_router #(
             total_q[port][channel] <= 0;
           end else begin
             total_q[port][channel] <= total_q[port][channel] + 1;
-            if (eligible[port][channel] && (age_q[port][channel] != AgeMax)) begin
+            if (eligible[port][channel] && (age_q[port][channel] != AgeMax) &&
+                (stage_valid == '0)) begin
               wait_q[port][channel] <= wait_q[port][channel] + 1;
             end
           end
@@ -353,12 +457,13 @@ module imd_router #(
   int               grants_issued;
 
   always_comb begin
-    inputs_granted = $countones(granted);
+    inputs_granted = $countones(granted & ~stage_offered);
     grants_issued  = 0;
     for (int unsigned port = 0; port < Ports; port++) begin
-      dest_single[port]   = $onehot(in_dest_i[port]);
-      output_grants[port] = $countones(first[port]) + $countones(second[port]);
-      grants_issued += output_grants[port];
+      dest_single[port] = $onehot(in_dest_i[port]) || (Multicast && in_dest_i[port] != '0 &&
+          in_channel_i[port] == ChannelW'(BulkChannel));
+      output_grants[port] = $countones(select_next[port][0]) + $countones(select_next[port][1]);
+      grants_issued += $countones((first[port] | second_kept[port]) & ~stage_offered);
     end
   end
 
@@ -368,8 +473,10 @@ module imd_router #(
     channel_range_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      in_valid_i[port] |-> int'(in_channel_i[port]) < Channels);
+    // A multicast head moving into its stage pops beside the input's one grant
     one_grant_per_input_a :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop[port]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     $onehot0(pop[port] & ~(Channels'(stage_load[port]) << BulkChannel)));
     for (genvar channel = 0; channel < Channels; channel++) begin : g_channel_check
       input_credit_a :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -388,11 +495,16 @@ module imd_router #(
   for (genvar port = 0; port < Ports; port++) begin : g_output_check
     two_grants_per_output_a :
     assert property (@(posedge clk) disable iff (!rst_n) output_grants[port] <= 2);
+    reserved_single_write_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     reserved[port] |-> (select_next[port][1] & ~holder[port]) == '0);
     grant_offered_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      ((first[port] | second[port]) & ~request[port]) == '0);
   end
 
+  multicast_two_channels_a :
+  assert property (@(posedge clk) !Multicast || Channels == 2);
   one_grant_per_input_total_a :
   assert property (@(posedge clk) disable iff (!rst_n) inputs_granted == grants_issued);
 `endif

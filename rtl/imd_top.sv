@@ -154,7 +154,8 @@ module imd_top
     .Channels(ReqChannels),
     .InDepth(RouterInDepth),
     .OutCredits(TargetQueueDepth),
-    .flit_t(req_flit_t)
+    .flit_t(req_flit_t),
+    .Multicast(Cfg.mcast)
   ) u_req_router (
     .clk(clk),
     .rst_n(rst_n_sync),

@@ -8,6 +8,7 @@ module imd_router_harness #(
     parameter  type         flit_t     = logic                                 [63:0],
     parameter  int unsigned Seed       = 1,
     parameter  bit          Throughput = 1'b0,
+    parameter  bit          Multicast  = 1'b0,
     localparam int unsigned ChannelW   = (Channels > 1) ? $clog2(Channels) : 1
 ) (
     input  logic clk,
@@ -50,7 +51,8 @@ module imd_router_harness #(
       .Channels  (Channels),
       .InDepth   (InDepth),
       .OutCredits(OutCredits),
-      .flit_t    (flit_t)
+      .flit_t    (flit_t),
+      .Multicast (Multicast)
   ) u_router (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -79,6 +81,8 @@ module imd_router_harness #(
   int unsigned                 inject_percent;
   int unsigned                 release_percent;
   int unsigned                 stall_percent;
+  int unsigned                 multicast_percent;
+  longint unsigned             multicasts;
   bit                          consume_all;
   pattern_e                    pattern;
   int unsigned                 errors;
@@ -160,6 +164,7 @@ module imd_router_harness #(
   task automatic offer(int unsigned source, bit force_offer);
     int unsigned              channel;
     int unsigned              dest;
+    logic        [ Ports-1:0] mask;
     bit                       skip;
     logic        [FlitW+31:0] filler;
     logic        [ FlitW-1:0] bits;
@@ -178,6 +183,11 @@ module imd_router_harness #(
       return;
     end
     dest = next_dest(source);
+    mask = Ports'(1) << dest;
+    if (Multicast && channel == 1 && draw_below(100) < multicast_percent) begin
+      mask = Ports'(draw()) | (Ports'(1) << dest) | (Ports'(1) << ((dest + 1) % Ports));
+      multicasts++;
+    end
     for (int unsigned word = 0; word < FlitW; word += 32) begin
       filler[word+:32] = draw();
     end
@@ -187,13 +197,18 @@ module imd_router_harness #(
     bits[SourceW+SequenceW+:StampW] = StampW'(cycle);
     sequence_number[source]++;
 
-    expected[stream(source, dest, channel)].push_back(bits);
+    // Expect one copy on every output of the mask
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (mask[port]) begin
+        expected[stream(source, port, channel)].push_back(bits);
+        sent++;
+      end
+    end
     source_credit[source][channel]--;
-    sent++;
 
     in_valid[source] <= 1'b1;
     in_channel[source] <= ChannelW'(channel);
-    in_dest[source] <= Ports'(1) << dest;
+    in_dest[source] <= mask;
     in_flit[source] <= flit_t'(bits);
   endtask
 
@@ -409,6 +424,8 @@ module imd_router_harness #(
     inject_percent = 0;
     release_percent = 100;
     stall_percent = 0;
+    multicast_percent = 0;
+    multicasts = 0;
     rst_n = 1'b0;
     in_valid = '0;
     in_channel = '0;
@@ -457,6 +474,30 @@ module imd_router_harness #(
     pulse_reset(1'b1);
     run_random(1000, 80, 50, 1);
     drain("reset in mid-traffic");
+
+    // Multicasts with overlapping masks from every source, mixed with unicast on both channels
+    if (Multicast) begin
+      $display("[%s] overlapping multicasts from every source, full rate", name);
+      multicast_percent = 50;
+      run_random(2000, 100, 100, 0);
+      $display("[%s] overlapping multicasts, slow targets with stalls", name);
+      run_random(2000, 80, 30, 2);
+      $display("[%s] multicast only on the bulk channel, starved targets", name);
+      multicast_percent = 100;
+      run_random(1500, 100, 10, 1);
+      drain("multicast traffic");
+      $display("[%s] reset in mid-multicast", name);
+      multicast_percent = 60;
+      run_random(300 + draw_below(200), 100, 60, 1);
+      pulse_reset(1'b1);
+      run_random(800, 90, 50, 1);
+      drain("reset in mid-multicast");
+      multicast_percent = 0;
+      $display("[%s] %0d multicast flits sent", name, multicasts);
+      if (multicasts == 0) begin
+        fail("no multicast flit was sent");
+      end
+    end
 
     // Saturation throughput
     if (Throughput) begin

@@ -58,7 +58,8 @@ module imd_router_tb;
       .Ports(4),
       .Channels(2),
       .flit_t(small_flit_t),
-      .Seed(22)
+      .Seed(22),
+      .Multicast(1'b1)
   ) u_4x2 (
       .clk   (clk),
       .done  (done[3]),
@@ -80,7 +81,8 @@ module imd_router_tb;
       .Ports(7),
       .Channels(2),
       .flit_t(small_flit_t),
-      .Seed(32)
+      .Seed(32),
+      .Multicast(1'b1)
   ) u_7x2 (
       .clk   (clk),
       .done  (done[5]),
@@ -105,7 +107,8 @@ module imd_router_tb;
       .Channels  (2),
       .flit_t    (imd_pkg::req_flit_t),
       .Seed      (42),
-      .Throughput(1'b1)
+      .Throughput(1'b1),
+      .Multicast (1'b1)
   ) u_16x2 (
       .clk   (clk),
       .done  (done[7]),
