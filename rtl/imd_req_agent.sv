@@ -306,8 +306,25 @@ module imd_req_agent
   logic unused_err_status;
   assign unused_err_status = ^{local_err_status, posted_err_status};
 
+  // Hold a lane failure until the error port is free, so the coalescer sees a registered ready
+  logic               local_err_pending;
+  logic [OffsetW-1:0] local_err_pending_offset;
+
+  assign local_err_ready = !local_err_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_err_pending        <= 1'b0;
+      local_err_pending_offset <= '0;
+    end else if (local_err_valid && local_err_ready) begin
+      local_err_pending        <= 1'b1;
+      local_err_pending_offset <= local_err_offset;
+    end else if (!posted_err) begin
+      local_err_pending <= 1'b0;
+    end
+  end
+
   // Report posted-write errors, acknowledgments ahead of lane failures
-  assign local_err_ready = !posted_err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,16 +336,16 @@ module imd_req_agent
         err_o.kind   <= ErrPosted;
         err_o.source <= posted_err_source;
         err_o.offset <= posted_err_offset;
-      end else if (local_err_valid) begin
+      end else if (local_err_pending) begin
         err_o.valid  <= 1'b1;
         err_o.kind   <= ErrPosted;
         err_o.source <= node_id_i;
-        err_o.offset <= local_err_offset;
+        err_o.offset <= local_err_pending_offset;
       end
     end
   end
 
-  assign idle_o = coalesce_idle && drained && tracker_idle && reassemble_idle;
+  assign idle_o = coalesce_idle && drained && tracker_idle && reassemble_idle && !local_err_pending;
 
 `ifndef SYNTHESIS
   net_stable_a :

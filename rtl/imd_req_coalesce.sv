@@ -87,7 +87,6 @@ module imd_req_coalesce
   issue_cmd_t  [Buffers-1:0]                       buf_cmd;
   logic        [Buffers-1:0][      2:0]            buf_size;
   layout_e     [Buffers-1:0]                       buf_layout;
-  logic        [Buffers-1:0][Lanes-1:0]            buf_active;
   logic        [Buffers-1:0][Lanes-1:0][AddrW-1:0] buf_addr;
   logic        [Buffers-1:0][      2:0]            buf_beats;
   lane_image_t [Buffers-1:0]                       buf_image;
@@ -212,33 +211,47 @@ module imd_req_coalesce
   // Check lanes, build grouping keys and pick group leaders
   // ---------------------------------------------------------------------------
 
-  op_e                                  setup_op;
-  amo_e                                 setup_amo;
-  logic    [      2:0]                  setup_size;
-  logic                                 setup_unsupported;
-  logic                                 setup_cas;
-  logic    [Lanes-1:0]                  setup_send;
-  status_e [Lanes-1:0]                  setup_status;
-  logic    [Lanes-1:0][        SmW-1:0] setup_dest;
-  logic    [Lanes-1:0]                  setup_lane_own;
-  logic    [Lanes-1:0][      Lanes-1:0] setup_same;
-  logic    [Lanes-1:0]                  setup_leaders;
-  logic    [Lanes-1:0][RankW+SectorW:0] setup_key;
+  op_e                                    setup_op;
+  amo_e                                   setup_amo;
+  logic    [        2:0]                  setup_size;
+  logic                                   setup_unsupported;
+  logic                                   setup_cas;
+  logic    [  Lanes-1:0]                  setup_send;
+  status_e [  Lanes-1:0]                  setup_status;
+  logic    [  Lanes-1:0][        SmW-1:0] setup_dest;
+  logic    [  Lanes-1:0]                  setup_lane_own;
+  logic    [  Lanes-1:0][      Lanes-1:0] setup_same;
+  logic    [  Lanes-1:0]                  setup_leaders;
+  logic    [  Lanes-1:0][RankW+SectorW:0] setup_key;
+
+  logic    [  Lanes-1:0]                  setup_failed;
+  logic    [  Lanes-1:0]                  setup_failed_onehot;
+  status_e                                setup_fail_status;
+  logic    [OffsetW-1:0]                  setup_fail_offset;
+  logic    [Buffers-1:0]                  buf_posted_fail;
+  status_e [Buffers-1:0]                  buf_fail_status;
+  logic    [Buffers-1:0][    OffsetW-1:0] buf_fail_offset;
 
   // Keep a copy of the last command for the checks, so they need no buffer select
-  op_e                                  setup_op_q;
-  amo_e                                 setup_amo_q;
-  logic    [      2:0]                  setup_size_q;
-  logic    [Lanes-1:0]                  setup_active_q;
-  logic    [Lanes-1:0][      AddrW-1:0] setup_addr_q;
+  op_e                                    setup_op_q;
+  amo_e                                   setup_amo_q;
+  logic    [        2:0]                  setup_size_q;
+  logic    [  Lanes-1:0]                  setup_active_q;
+  logic    [  Lanes-1:0][      AddrW-1:0] setup_addr_q;
+  logic                                   setup_txbar_q;
+  logic    [OffsetW-1:0]                  setup_barrier_q;
+  logic                                   barrier_range;
+  logic                                   barrier_align;
 
   always_ff @(posedge clk) begin
     if (command_beat) begin
-      setup_op_q     <= in_cmd.op;
-      setup_amo_q    <= in_cmd.amo;
-      setup_size_q   <= in_size;
-      setup_active_q <= in_active;
-      setup_addr_q   <= in_addr;
+      setup_op_q      <= in_cmd.op;
+      setup_amo_q     <= in_cmd.amo;
+      setup_size_q    <= in_size;
+      setup_active_q  <= in_active;
+      setup_addr_q    <= in_addr;
+      setup_txbar_q   <= (in_cmd.op == OpStore) && in_cmd.txbar_en;
+      setup_barrier_q <= in_cmd.txbar;
     end
   end
 
@@ -259,14 +272,22 @@ module imd_req_coalesce
       end
     end
 
+    // A store counted into a barrier also needs the barrier in range and 8-byte aligned
+    barrier_range = setup_txbar_q &&
+        ({1'b0, setup_barrier_q} > (OffsetW + 1)'(SmemBytes - 8));
+    barrier_align = setup_txbar_q && (setup_barrier_q[2:0] != '0);
+
     // Check each lane for rank, range and alignment, in that order
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [  RankW-1:0] rank;
       logic [OffsetW-1:0] offset;
-      logic [  OffsetW:0] end_byte;
-      rank = addr_rank(setup_addr_q[lane]);
+      logic [        4:0] past_end;
+      rank   = addr_rank(setup_addr_q[lane]);
       offset = addr_offset(setup_addr_q[lane]);
-      end_byte = {1'b0, offset} + ((OffsetW + 1)'(1) << setup_size);
+      // Compare against one constant per size rather than adding the size to the offset
+      for (int size = 0; size <= 4; size++) begin
+        past_end[size] = ({1'b0, offset} > (OffsetW + 1)'(SmemBytes - (1 << size)));
+      end
       setup_dest[lane] = node_cfg_i.rank_map[rank];
       setup_lane_own[lane] = (node_cfg_i.rank_map[rank] == node_id_i);
       setup_key[lane] = {rank, offset[OffsetW-1:SubW], setup_cas && offset[4]};
@@ -274,10 +295,24 @@ module imd_req_coalesce
           !setup_active_q[lane] ? StOk :
           setup_unsupported ? StUnsupported :
           ({1'b0, rank} >= node_cfg_i.size) ? StRank :
-          (end_byte > (OffsetW + 1)'(SmemBytes)) ? StRange :
-          ((offset[SubW-1:0] & ~block_mask(setup_size)) != '0) ? StAlign : StOk;
+          (((setup_size <= 3'd4) && past_end[setup_size]) || barrier_range) ? StRange :
+          (((offset[SubW-1:0] & ~block_mask(setup_size)) != '0) || barrier_align) ? StAlign : StOk;
       setup_send[lane] = setup_active_q[lane] && (setup_status[lane] == StOk) &&
           is_memory(setup_op);
+    end
+
+    // Find the lowest failing lane, reported for posted instructions
+    for (int lane = 0; lane < Lanes; lane++) begin
+      setup_failed[lane] = setup_active_q[lane] && (setup_status[lane] != StOk);
+    end
+    setup_failed_onehot = lowest_onehot(setup_failed);
+    setup_fail_status   = StOk;
+    setup_fail_offset   = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      setup_fail_status = status_e'(setup_fail_status |
+                                    ({3{setup_failed_onehot[lane]}} & setup_status[lane]));
+      setup_fail_offset = setup_fail_offset |
+          ({OffsetW{setup_failed_onehot[lane]}} & addr_offset(setup_addr_q[lane]));
     end
 
     // Compare lanes by rank and sector, and by half-sector for CAS
@@ -330,8 +365,6 @@ module imd_req_coalesce
   logic       [  AddrW-1:0]            join_addr;
   logic       [    SmW-1:0]            join_dest;
   logic                                step;
-  logic       [  Lanes-1:0]            failed_lanes;
-  logic       [  Lanes-1:0]            failed_onehot;
   logic                                posted_fail;
   logic                                resources;
   logic                                start_ok;
@@ -402,19 +435,14 @@ module imd_req_coalesce
     end
 
     join_lanes = each_join[work];
-    last_flit  = each_last[work];
-    has_work   = each_has_work[work];
-    flit_now   = each_flit_now[work];
-    join_own   = each_own[work];
-    join_addr  = each_in_class[work] ? buf_class_addr[work] : each_leader_addr[work];
-    join_dest  = each_in_class[work] ? buf_class_dest[work] : each_leader_dest[work];
+    last_flit = each_last[work];
+    has_work = each_has_work[work];
+    flit_now = each_flit_now[work];
+    join_own = each_own[work];
+    join_addr = each_in_class[work] ? buf_class_addr[work] : each_leader_addr[work];
+    join_dest = each_in_class[work] ? buf_class_dest[work] : each_leader_dest[work];
 
-    // Find the lowest failing lane of a posted instruction
-    for (int lane = 0; lane < Lanes; lane++) begin
-      failed_lanes[lane] = buf_active[work][lane] && (buf_status[work][lane] != StOk);
-    end
-    failed_onehot = lowest_onehot(failed_lanes);
-    posted_fail   = work_posted && (failed_lanes != '0);
+    posted_fail = buf_posted_fail[work];
   end
 
   assign resources = !flit_now || (alloc_valid_i && flit_room_i);
@@ -457,16 +485,8 @@ module imd_req_coalesce
 
   // Report that lane once, at the first flit
   assign local_err_valid_o = work_ready && posted_fail && !buf_started[work] && resources;
-  always_comb begin
-    local_err_status_o = StOk;
-    local_err_offset_o = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      local_err_status_o = status_e'(local_err_status_o |
-                                     ({3{failed_onehot[lane]}} & buf_status[work][lane]));
-      local_err_offset_o = local_err_offset_o |
-          ({OffsetW{failed_onehot[lane]}} & addr_offset(buf_addr[work][lane]));
-    end
-  end
+  assign local_err_status_o = buf_fail_status[work];
+  assign local_err_offset_o = buf_fail_offset[work];
 
   // ---------------------------------------------------------------------------
   // Flit register between select and gather
@@ -769,15 +789,17 @@ module imd_req_coalesce
         buf_cmd[index]    <= in_cmd;
         buf_size[index]   <= in_size;
         buf_layout[index] <= in_layout;
-        buf_active[index] <= in_active;
         buf_addr[index]   <= in_addr;
       end
       if (setup_go && (setup_buf == 1'(index))) begin
-        buf_send[index]     <= setup_send;
-        buf_status[index]   <= setup_status;
-        buf_dest[index]     <= setup_dest;
-        buf_lane_own[index] <= setup_lane_own;
-        buf_same[index]     <= setup_same;
+        buf_send[index]        <= setup_send;
+        buf_status[index]      <= setup_status;
+        buf_dest[index]        <= setup_dest;
+        buf_lane_own[index]    <= setup_lane_own;
+        buf_same[index]        <= setup_same;
+        buf_posted_fail[index] <= is_posted(setup_op) && (setup_failed != '0);
+        buf_fail_status[index] <= setup_fail_status;
+        buf_fail_offset[index] <= setup_fail_offset;
       end
       buf_image[index] <= (buf_image[index] & ~image_mask[index]) | (image_in & image_mask[index]);
       if (step && (work == 1'(index)) && !each_in_class[index]) begin

@@ -38,25 +38,33 @@ module imd_req_tracker
     output logic                    idle_o
 );
 
-  logic    [   Trackers-1:0] busy;
-  logic    [   Trackers-1:0] responded;
-  logic    [   Trackers-1:0] posted;
-  logic    [   Trackers-1:0] writes;
-  logic    [    OffsetW-1:0] offsets         [Trackers];
+  logic    [   Trackers-1:0]           busy;
+  logic    [   Trackers-1:0]           taken;
+  logic    [   Trackers-1:0]           responded;
+  logic    [   Trackers-1:0]           posted;
+  logic    [   Trackers-1:0]           writes;
+  logic    [    OffsetW-1:0]           offsets         [Trackers];
 
-  logic                      rsp_take;
-  logic                      rsp_q_valid;
-  logic    [       TagW-1:0] rsp_q_tag;
-  logic    [        SmW-1:0] rsp_q_source;
-  status_e                   rsp_q_status;
-  logic                      rsp_q_epoch;
-  logic                      rsp_q_posted;
+  logic                                rsp_take;
+  logic                                rsp_q_valid;
+  logic    [       TagW-1:0]           rsp_q_tag;
+  logic    [        SmW-1:0]           rsp_q_source;
+  status_e                             rsp_q_status;
+  logic                                rsp_q_epoch;
+  logic                                rsp_q_posted;
 
-  logic    [   Trackers-1:0] alloc_mask;
-  logic    [   Trackers-1:0] free_mask;
-  logic    [   Trackers-1:0] busy_next;
-  logic    [MaxTrackers-1:0] free_candidates;
-  logic    [         TagW:0] lowest;
+  logic    [       IdxW-1:0]           alloc_index;
+  logic    [       IdxW-1:0]           free_index;
+  logic    [       IdxW-1:0]           rsp_index;
+  logic    [       IdxW-1:0]           rsp_q_index;
+  logic    [   Trackers-1:0]           alloc_mask;
+  logic    [   Trackers-1:0]           free_mask;
+  logic    [MaxTrackers-1:0]           free_candidates;
+  logic    [         TagW:0]           lowest;
+  logic                                refill;
+  logic    [            1:0]           ready_count;
+  logic    [            1:0]           kept;
+  logic    [            1:0][TagW-1:0] ready_tag;
 
   // Lowest set bit of a vector as a balanced tree
   function automatic logic [TagW:0] lowest_set(logic [MaxTrackers-1:0] vector);
@@ -76,6 +84,11 @@ module imd_req_tracker
     end
     return {found[0], index[0]};
   endfunction
+
+  assign alloc_index = alloc_tag_o[IdxW-1:0];
+  assign free_index = free_tag_i[IdxW-1:0];
+  assign rsp_index = rsp_flit_i.tag[IdxW-1:0];
+  assign rsp_q_index = rsp_q_tag[IdxW-1:0];
 
   // Take every response except bulk acknowledgments, which name no tracker
   assign rsp_take = rsp_valid_i && (rsp_flit_i.kind != RspBulkAck);
@@ -98,52 +111,58 @@ module imd_req_tracker
     end
   end
 
-  assign rsp_q_posted = posted[rsp_q_tag[IdxW-1:0]];
+  assign rsp_q_posted = posted[rsp_q_index];
 
   // Free posted trackers on their acknowledgment, the rest after reassembly
   always_comb begin
     alloc_mask = '0;
-    free_mask  = '0;
-    if (alloc_i) begin
-      alloc_mask[alloc_tag_o[IdxW-1:0]] = 1'b1;
-    end
-    if (free_i) begin
-      free_mask[free_tag_i[IdxW-1:0]] = 1'b1;
-    end
+    free_mask = '0;
+    alloc_mask[alloc_index] = alloc_i;
+    free_mask[free_index] = free_i;
     if (rsp_q_valid && rsp_q_posted) begin
-      free_mask[rsp_q_tag[IdxW-1:0]] = 1'b1;
+      free_mask[rsp_q_index] = 1'b1;
     end
   end
 
-  assign busy_next = (busy & ~free_mask) | alloc_mask;
-
-  // Pick the next free tracker a cycle ahead
+  // Keep up to two free trackers ready. The search sees only registered state, so an allocation
+  // never waits on it.
   always_comb begin
     free_candidates = '0;
-    free_candidates[Trackers-1:0] = ~busy_next;
+    free_candidates[Trackers-1:0] = ~taken;
   end
 
   assign lowest = lowest_set(free_candidates);
+  assign refill = lowest[TagW] && (ready_count != 2'd2);
+  assign kept = ready_count - 2'(alloc_i);
+  assign alloc_valid_o = (ready_count != '0);
+  assign alloc_tag_o = ready_tag[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy          <= '0;
-      responded     <= '0;
-      posted        <= '0;
-      writes        <= '0;
-      alloc_valid_o <= 1'b0;
-      alloc_tag_o   <= '0;
+      busy        <= '0;
+      taken       <= '0;
+      responded   <= '0;
+      posted      <= '0;
+      writes      <= '0;
+      ready_count <= '0;
+      ready_tag   <= '0;
     end else begin
-      busy          <= busy_next;
-      alloc_valid_o <= lowest[TagW];
-      alloc_tag_o   <= lowest[TagW-1:0];
+      busy <= (busy & ~free_mask) | alloc_mask;
+      taken <= (taken & ~free_mask) | (refill ? Trackers'(1) << lowest[IdxW-1:0] : '0);
+      ready_count <= kept + 2'(refill);
       if (alloc_i) begin
-        responded[alloc_tag_o[IdxW-1:0]] <= 1'b0;
-        posted[alloc_tag_o[IdxW-1:0]]    <= alloc_posted_i;
-        writes[alloc_tag_o[IdxW-1:0]]    <= alloc_write_i;
+        ready_tag[0] <= ready_tag[1];
+      end
+      if (refill) begin
+        ready_tag[kept[0]] <= lowest[TagW-1:0];
+      end
+      if (alloc_i) begin
+        responded[alloc_index] <= 1'b0;
+        posted[alloc_index]    <= alloc_posted_i;
+        writes[alloc_index]    <= alloc_write_i;
       end
       if (rsp_take) begin
-        responded[rsp_flit_i.tag[IdxW-1:0]] <= 1'b1;
+        responded[rsp_index] <= 1'b1;
       end
     end
   end
@@ -158,20 +177,20 @@ module imd_req_tracker
   assign query_responded_o = responded[query_tag_i[IdxW-1:0]];
 
   // Report acknowledged writes and failed posted writes
-  assign write_acked_o = rsp_q_valid && writes[rsp_q_tag[IdxW-1:0]];
+  assign write_acked_o = rsp_q_valid && writes[rsp_q_index];
   assign write_acked_source_o = rsp_q_source;
   assign write_acked_epoch_o = rsp_q_epoch;
   assign posted_err_o = rsp_q_valid && rsp_q_posted && (rsp_q_status != StOk);
   assign posted_err_source_o = rsp_q_source;
   assign posted_err_status_o = rsp_q_status;
-  assign posted_err_offset_o = offsets[rsp_q_tag[IdxW-1:0]];
+  assign posted_err_offset_o = offsets[rsp_q_index];
 
   assign idle_o = (busy == '0);
 
   // Ignore tag bits above the tracker count and payload fields read elsewhere
   logic unused_fields;
-  assign unused_fields = ^{note_tag_i, query_tag_i, rsp_flit_i.dest, rsp_flit_i.poison,
-                           rsp_flit_i.copy, rsp_flit_i.data};
+  assign unused_fields = ^{note_tag_i, query_tag_i, free_tag_i, rsp_flit_i.dest,
+                           rsp_flit_i.poison, rsp_flit_i.copy, rsp_flit_i.data, rsp_flit_i.tag};
 
 `ifndef SYNTHESIS
   tag_in_range_a :
@@ -179,33 +198,24 @@ module imd_req_tracker
                    rsp_take |-> int'(rsp_flit_i.tag) < Trackers);
   alloc_free_tracker_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   alloc_i |-> alloc_valid_o && !busy[alloc_tag_o[$clog2(
-      Trackers
-  )-1:0]]);
-  response_names_busy_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_take |-> busy[rsp_flit_i.tag[$clog2(
-      Trackers
-  )-1:0]]);
-  single_response_a :
+                   alloc_i |-> alloc_valid_o && !busy[alloc_index] && taken[alloc_index]);
+  busy_is_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (busy & ~taken) == '0);
+  ready_distinct_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rsp_take |-> !responded[rsp_flit_i.tag[$clog2(
-      Trackers
-  )-1:0]]);
+                   ready_count == 2'd2 |-> ready_tag[0] != ready_tag[1]);
+  response_names_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_take |-> busy[rsp_index]);
+  single_response_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_take |-> !responded[rsp_index]);
   free_busy_a :
-  assert property (@(posedge clk) disable iff (!rst_n) free_i |-> busy[free_tag_i[$clog2(
-      Trackers
-  )-1:0]] && responded[free_tag_i[$clog2(
-      Trackers
-  )-1:0]] && !posted[free_tag_i[$clog2(
-      Trackers
-  )-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   free_i |-> busy[free_index] && responded[free_index] && !posted[free_index]);
   single_free_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    free_i && rsp_q_valid && rsp_q_posted |-> free_tag_i != rsp_q_tag);
   no_alloc_of_freed_a :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_i |-> !free_mask[alloc_tag_o[$clog2(
-      Trackers
-  )-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_i |-> !free_mask[alloc_index]);
 `endif
 
 endmodule

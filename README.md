@@ -108,7 +108,6 @@ The ASAP7 figures (`make synth`, `make pnr`) have not been produced, see the kno
 Each line is a failing test, a missed target or a feature not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
 - `alltoall` (`make test-top`, 16 SMs): the worst SM delivers 72.1% of 32 B/cycle against the 75% target, with a mean of 76.4%. The router alone reaches 78%, so the loss is at the target queues and the injection side. The architecture's next step, a lookahead of one entry on different words at the ordered queue's head, is not built.
-- `errors` (`make test-top`): a posted store whose lanes fail the issue checks is logged once per 32-byte sector of the instruction, where the specification asks for one kind-7 report per instruction.
 - Not built: the scope unit (fences at block, cluster and device scope, acknowledgment counting, the L1 drain and invalidate handshakes). Fence instructions complete with `StUnsupported` and the L1 requests are never raised.
 - Not built: the transaction-barrier engine. `txbar.wait` completes with `StUnsupported`, barrier-update flits are answered with `StUnsupported`, and a store with `txbar_en` writes its data and is acknowledged with `StUnsupported`.
 - Not built: the bulk engine and the multicast replicator. Bulk instructions complete with `StUnsupported`. The target's half (bulk-channel writes and the in-order per-copy acknowledgment) is built and tested in `make test-target`.
