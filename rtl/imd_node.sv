@@ -413,13 +413,15 @@ module imd_node
   assign exit_status_o = StOk;
 
 `ifndef SYNTHESIS
+  localparam logic [MaxSms-1:0] ClusterMask = MaxSms'((2 ** Sms) - 1);
+
   ordered_dest_onehot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    req_out_valid_o && !send_bulk |-> $onehot(req_out_dest_o));
   bulk_dest_in_cluster_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    req_out_valid_o && send_bulk |-> req_out_dest_o != '0 &&
-                   (req_out_flit_o.dest >> Sms) == '0);
+                   (req_out_flit_o.dest & ~ClusterMask) == '0);
   bulk_unicast_without_mcast_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    req_out_valid_o && send_bulk && !Cfg.mcast |-> $onehot(req_out_dest_o));
