@@ -1606,9 +1606,6 @@ one comes.
 Bulk copies and multicast
 -------------------------
 
-*Not built in this release.* ``dsm.bulk`` returns one beat with
-``StUnsupported`` and copies nothing.
-
 ``dsm.bulk`` copies ``bytes`` bytes from ``source_offset`` in the SM's
 own memory to offset ``addr`` bits 17:0 in the memory of every rank in
 ``rank_mask``. A mask with more than one bit is a multicast, which needs
@@ -1639,7 +1636,20 @@ Each node runs up to 8 copies at once. A ninth waits at the issue port.
 The copy reads its source in 128-byte packets through its target's local
 queue, so it reads behind every earlier write of the SM to its own
 memory, whichever port that write took. It sends the packets on the bulk
-channel.
+channel. Every destination packet of 128 bytes is sent as up to four
+flits, each with the byte mask of the 16-byte chunks it carries, and the
+last flit of the copy is marked. The source and destination offsets may
+differ by any multiple of 16. Copies of one node may interleave, and no
+order between them or with the node's ordered requests is kept except
+through a barrier or a fence. A source word read with poison is copied as
+read, and the copy completes with ``StPoison``.
+
+A multicast flit is forked to all its destinations in one cycle, once the
+request network holds an output credit for it at every one of them. A
+multicast that overlaps an older waiting multicast holds no credit until
+that one has forked, so two multicasts from different sources never wait
+on each other. Bulk flits from one source to one destination arrive in the
+order they were sent, multicast or not.
 
 Each target retires the bulk flits it receives in arrival order, and a
 flit retires only when it has written all its words, merges included.
@@ -1649,9 +1659,16 @@ that source has written all its words by then. The acknowledgment
 carries ``StOk`` or the first failing status of any flit of the copy at
 that target (``StExited``, ``StRange``, or ``StUnsupported`` for a flit
 with ``txbar_en`` while the barrier engine is not built). The copy
-completes with one beat when every destination has acknowledged it, and
-its ``status`` is the first failing status among the acknowledgments, or
-``StOk``.
+completes with one beat (``op`` ``OpBulk``, ``last`` set, and
+``lane_status`` equal to ``status`` in every lane) when every destination
+has acknowledged it. Its ``status`` is the status of a failed check, or
+``StPoison``, or the first failing status among the acknowledgments in
+the order they arrived, or ``StOk``. Copies that finish together
+complete in any order.
+
+A copy that passes its checks counts once against each of its physical
+destinations, in the epoch current at the check, and each acknowledgment
+releases that count.
 
 Block exit
 ----------

@@ -39,6 +39,11 @@ Parameters and ports
    * - ``flit_t``
      - ``req_flit_t``
      - Packed flit type.
+   * - ``Multicast``
+     - 0
+     - Fork bulk-channel flits with several destinations. The request
+       network of a build with ``MCAST`` sets it, and it needs two
+       channels.
 
 .. list-table::
    :header-rows: 1
@@ -59,7 +64,8 @@ Parameters and ports
    * - ``in_dest_i``
      - in
      - ``[Ports][Ports]``
-     - Its destination, one-hot by physical output.
+     - Its destination by physical output, one-hot, or on the bulk
+       channel of a ``Multicast`` router any non-empty mask.
    * - ``in_flit_i``
      - in
      - ``flit_t [Ports]``
@@ -210,11 +216,55 @@ storage of 14 per channel.
 Multicast
 =========
 
-The bulk channel will carry a destination mask that ``imd_mcast`` forks
-once it holds credit on every output of the mask. It fits between the
-bulk FIFO head and the allocator, where a head's destination becomes the
-request of its input. Until it exists, ``dest_onehot_a`` requires every
-destination to be one-hot.
+With ``Multicast`` set, ``imd_mcast`` forks every bulk-channel flit whose
+mask has more than one bit. Such a flit is marked when it is written into
+the input FIFO. When it reaches the head of the bulk FIFO it moves into the
+input's multicast stage, a register that takes the place of the bulk head
+until the flit has forked, so a later bulk flit of that input cannot pass
+it. Moving into the stage frees the FIFO entry and returns its credit. A
+stage is loaded again in the cycle its flit forks, so one input can fork a
+multicast flit every cycle.
+
+The stage collects its outputs through the normal allocator. It offers
+the outputs of its mask that have room and that no stage holds, with the
+stage's own age, and each output that grants it is held for it. In the
+cycle it holds or wins every output of its mask, the flit is loaded into
+the input's switch register and crosses to all those outputs at once,
+through the same write slots as a unicast flit. A freed output credit
+therefore goes to the oldest offer at that output, unicast or multicast.
+
+An output held by a stage grants at most one other flit per cycle, and
+when the stage forks, its flit takes the output's second write slot. The
+held entry is therefore always free when the fork arrives. No change to the
+output buffer is needed, because an output that reports room for two flits
+keeps room for one after it has taken one.
+
+A stage may collect outputs only while no older stage with an overlapping
+mask is waiting. Stages are ordered by the cycle they were loaded, and
+stages loaded in the same cycle by input number, lowest first. This rule is
+evaluated one cycle ahead from registered state and is conservative, so a
+stage can lose one cycle after an older overlapping stage forks, but two
+overlapping stages never hold outputs at the same time. The oldest waiting
+stage always collects, so every multicast forks once the targets drain,
+and it ages like any head, so unicast traffic cannot starve it.
+
+Flits of one input leave in FIFO order whether they fork or not, so order
+holds per source, destination and channel for multicast flits as well.
+
+Timing
+------
+
+The allocation stage keeps its structure. A stage's offer mask, age and
+permission come from registers and the output room, which is already
+early, and feed the same offer multiplexers as a FIFO head. After the
+arbiters, the fork test is an AND reduction over the outputs that runs
+beside the existing OR reduction of the grants, and the reserved output
+masks the second grant with a registered signal. The overlap checks and
+the stage order are computed into registers for the next cycle and sit on
+no allocation path. Without ``Multicast`` none of this logic is generated.
+
+The grant bound below is claimed only while no multicast stage is
+waiting, and ``grant_bound_a`` counts only those cycles.
 
 Reset
 =====
@@ -229,7 +279,11 @@ Assertions
 
 Each module ends with its assertions. Between them they check that:
 
-* every destination is one-hot and every channel is in range,
+* every destination is one-hot, or a non-empty mask on the bulk channel
+  of a ``Multicast`` router, and every channel is in range,
+* at most one stage holds an output, an output held by a stage writes no
+  other flit in its second slot, and overlapping stages never both
+  collect,
 * no input FIFO overflows, so every source respected its credits,
 * each input gets at most one grant and each output at most two per
   cycle, and only offers are granted,
@@ -259,8 +313,18 @@ configuration runs:
 * a drain, after which every flit, source credit and target entry must be
   home.
 
+The configurations at 4, 7 and 16 ports with two channels also run the
+router with ``Multicast`` set. After the random phases they send bulk
+flits with random masks of two or more outputs from every input at once,
+so masks from different sources overlap, first at full rate, then with
+slow and stalling targets, then with nothing but multicast on the bulk
+channel against starved targets, and finally with a reset in
+mid-multicast. Each phase ends with a drain, which fails on a deadlock as
+well as on a lost flit.
+
 The scoreboard keeps the flits sent on each source, destination and
-channel, and checks every flit that arrives against the oldest one of its
+channel, and a multicast flit is expected once on every output of its
+mask, and checks every flit that arrives against the oldest one of its
 stream, so it finds a lost, duplicated, corrupted or reordered flit. It
 also checks that no output sends past its credits. A reset clears it.
 The 16-port configurations then measure saturation throughput on
@@ -279,14 +343,14 @@ prints one ``PASS`` or ``FAIL`` line, and the run fails if any does.
    * - Uniform destinations, four-flit bursts
      - 0.75
      - 0.807
-     - 0.780
+     - 0.798
    * - Permutation
      - 0.90
      - 1.000
      - 1.000
 
 The shortest latency measured is 4 cycles in every configuration. The
-most missed eligible cycles measured for one head were 15 against the
+most missed eligible cycles measured for one head were 14 against the
 bound of 16 at 16 ports and 2 channels, 7 against 7 at 7 ports and 2
 channels, and 4 against 4 at 4 ports and 2 channels. No head reached the
 saturated age during the throughput measurements. The two-channel router

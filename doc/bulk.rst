@@ -1,0 +1,148 @@
+===========
+Bulk engine
+===========
+
+``imd_bulk`` runs the ``dsm.bulk`` copies of one node. It holds up to 8
+copies, reads each one's source in 128-byte packets through the target's
+local queue and sends every packet as up to four bulk-channel flits. The
+copy id of a flit is the index of its entry in the copy table, so an id is
+reused only after every destination has acknowledged the copy that held it.
+
+Pipeline
+========
+
+A command from the side router enters a check register, and in the next
+cycle the argument checks and the rank translation write it into the
+lowest free entry of the copy table. A copy that fails a check is written
+as finished with its status and sends nothing. The next command is taken
+one cycle later, so the engine accepts a copy every two cycles, and a
+ninth copy waits at the issue port until an entry is freed.
+
+One copy at a time is streamed. When the stream is idle, it takes the
+next queued copy in rotating order, skipping copies whose destination
+mask meets ``hold_dest_i``. A copy has begun once the stream has taken it.
+The stream walks the destination range in destination packets. For the
+packet at byte ``P`` it issues one local read of 32 consecutive words
+starting at source word ``(P + source_offset - dest_offset) / 4``, with
+only the lanes that fall inside the copy active. Lane ``n`` of the read is
+then word ``n`` of the destination packet, so realignment costs no logic
+beyond the address add, and the 32 words always fall on 32 different banks
+(16 banks take two waves).
+
+Each read pushes a descriptor (copy, destination mask, sector, the eight
+active 16-byte chunks, last packet) into a four-entry queue, and the read
+data comes back in order into a four-entry packet buffer. A read is issued
+only while the descriptor queue has room, so the buffer always takes the
+response and the local port never waits on the engine. The sender emits
+the flits of the head packet that hold at least one chunk, one per cycle,
+and marks ``copy_last`` on the last flit of the last packet.
+
+.. list-table:: Copy table entry
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Content
+   * - state
+     - Free, queued, sending, waiting for acknowledgments, or finished
+   * - warp, epoch
+     - Warp to complete and the scope epoch at issue
+   * - dest, pending
+     - Physical destination mask and the destinations not yet acknowledged
+   * - start, finish, shift
+     - Destination range and the source-minus-destination word offset
+   * - txbar_en, txbar
+     - Barrier of every flit, in 8-byte units
+   * - status
+     - ``StOk`` or the first failure seen
+
+Completion
+==========
+
+Every response flit of kind ``RspBulkAck`` clears its source's bit in the
+copy's pending mask and, if the copy has no failure yet, records a failing
+status. A copy whose last packet was read and whose pending mask is empty
+completes with one beat (``op`` ``OpBulk``, ``status`` and every
+``lane_status`` equal to the copy's status, ``last`` set), and its entry is
+freed when the beat is taken. Finished copies complete in entry order.
+
+A source word read with poison is still sent, because a bulk flit has no
+poison bit, and the copy completes with ``StPoison`` unless a failure was
+recorded before.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
+     - in
+     - ``OpBulk`` commands (``issue_cmd_t``)
+   * - ``done_valid_o``, ``done_ready_i``, ``done_o``
+     - out
+     - One completion beat per copy
+   * - ``read_*``
+     - out
+     - Packet reads to ``imd_lmem_mux`` and their responses
+   * - ``net_valid_o``, ``net_ready_i``, ``net_flit_o``
+     - out
+     - Bulk-channel flits
+   * - ``ack_valid_i``, ``ack_flit_i``
+     - in
+     - Bulk acknowledgments, taken at once
+   * - ``count_valid_o``, ``count_mask_o``
+     - out
+     - A copy that passed its checks, once, with its physical mask
+   * - ``acked_valid_o``, ``acked_source_o``, ``acked_epoch_o``
+     - out
+     - One pulse per acknowledgment, one cycle after it, with the copy's epoch
+   * - ``epoch_i``
+     - in
+     - Scope epoch, stored per copy
+   * - ``hold_dest_i``
+     - in
+     - Destinations being exited
+   * - ``busy_dest_o``
+     - out
+     - Pending destinations of begun copies
+   * - ``idle_o``, ``copy_busy_o``, ``copy_start_o``
+     - out
+     - No copy, command or flit in the engine, and the watchdog view
+
+Local port and request link
+===========================
+
+``imd_lmem_mux`` merges the SM's local port and the packet reads into the
+target's local port, rotating when both wait, and keeps an eight-entry
+owner FIFO so each response goes back to its requester in order. Both
+requesters wait while an own-rank flit is between the ports, and neither is
+accepted while the owner FIFO is full.
+
+In ``imd_node`` the ordered channel from the request agent and the bulk
+channel share the request link. Each has its own credit counter for the
+router's input FIFO, and the link rotates between them when both have a
+flit and a credit.
+
+Throughput
+==========
+
+The packet buffer keeps four reads in flight, which covers a local read
+latency of up to 12 cycles at one flit per cycle. The top-level test
+``bulk_rate`` measures a 16 KiB copy from command acceptance to the
+completion beat.
+
+.. list-table:: Measured copy rate, 16 KiB, in bytes per cycle (target 28.8)
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Copy
+     - Build
+     - Rate
+   * - Unicast to an idle SM
+     - 4 SMs, 64 KiB
+     - 30.5
