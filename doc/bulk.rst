@@ -146,3 +146,8 @@ completion beat.
    * - Unicast to an idle SM
      - 4 SMs, 64 KiB
      - 30.5
+   * - Multicast to the 3 other SMs
+     - 4 SMs, 64 KiB
+     - 30.3
+
+The multicast to 15 SMs in the 16-SM build has not been measured yet.
