@@ -21,6 +21,8 @@ rtl/imd_req_tracker.sv
 rtl/imd_req_coalesce.sv
 rtl/imd_req_reassemble.sv
 rtl/imd_req_agent.sv
+rtl/imd_scope_count.sv
+rtl/imd_scope.sv
 rtl/imd_atomic.sv
 rtl/imd_target_arb.sv
 rtl/imd_target_bulk.sv

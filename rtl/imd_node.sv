@@ -64,7 +64,15 @@ module imd_node
   input  ecc_inject_t            ecc_inject_i,
   output logic                   ecc_inject_taken_o,
   output logic                   init_done_o,
-  output err_report_t [     1:0] err_o
+  output err_report_t [     1:0] err_o,
+  // Exit, cluster barrier and watchdog
+  input  logic        [MaxSms-1:0] hold_dest_i,
+  output logic        [MaxSms-1:0] busy_dest_o,
+  output logic                   quiet_o,
+  output logic                   target_idle_o,
+  output logic                   cbar_arrive_o,
+  input  logic                   cbar_release_i,
+  output watch_t                 watch_o
 );
 
   // Request agent to network and local queue
@@ -84,15 +92,53 @@ module imd_node
   logic       side_done_ready;
   wrsp_t      side_done;
 
-  // Scope accounting, unused until the scope unit is built
-  logic           write_sent;
-  logic [SmW-1:0] write_sent_dest;
-  logic           write_sent_epoch;
-  logic           write_acked;
-  logic [SmW-1:0] write_acked_source;
-  logic           write_acked_epoch;
-  logic           agent_idle;
-  logic           target_idle;
+  // Scope accounting
+  logic                   write_sent;
+  logic [        SmW-1:0] write_sent_dest;
+  logic                   write_sent_epoch;
+  logic                   write_acked;
+  logic [        SmW-1:0] write_acked_source;
+  logic                   write_acked_epoch;
+  logic                   read_start;
+  logic                   read_done;
+  logic                   posted_fail;
+  status_e                posted_fail_status;
+  logic                   epoch;
+  logic                   local_write;
+  logic                   local_write_done;
+  logic                   bulk_count;
+  logic [     MaxSms-1:0] bulk_count_mask;
+  logic                   bulk_acked;
+  logic [        SmW-1:0] bulk_acked_source;
+  logic                   bulk_acked_epoch;
+  logic                   agent_idle;
+  logic                   scope_idle;
+  logic                   target_idle;
+  logic [     MaxSms-1:0] agent_busy_dest;
+  logic [     MaxSms-1:0] scope_busy_dest;
+  logic [MaxTrackers-1:0] tracker_busy;
+  logic [MaxTrackers-1:0] tracker_start;
+  logic                   fence_busy;
+  logic                   fence_start;
+  logic [      Warps-1:0] cbar_wait_busy;
+  logic [      Warps-1:0] cbar_wait_start;
+
+  // Side commands by unit, and their completions
+  logic  scope_cmd_valid;
+  logic  scope_cmd_ready;
+  logic  scope_done_valid;
+  logic  scope_done_ready;
+  wrsp_t scope_done;
+  logic  wait_cmd_valid;
+  logic  wait_cmd_ready;
+  logic  wake_done_valid;
+  logic  wake_done_ready;
+  wrsp_t wake_done;
+  logic  bulk_cmd_valid;
+  logic  bulk_cmd_ready;
+  logic  bulk_done_valid;
+  logic  bulk_done_ready;
+  wrsp_t bulk_done;
 
   // Target response and local port
   logic      target_rsp_valid;
@@ -137,13 +183,21 @@ module imd_node
     .side_done_valid_i(side_done_valid),
     .side_done_ready_o(side_done_ready),
     .side_done_i(side_done),
-    .epoch_i(1'b0),
+    .epoch_i(epoch),
     .write_sent_o(write_sent),
     .write_sent_dest_o(write_sent_dest),
     .write_sent_epoch_o(write_sent_epoch),
     .write_acked_o(write_acked),
     .write_acked_source_o(write_acked_source),
     .write_acked_epoch_o(write_acked_epoch),
+    .read_start_o(read_start),
+    .read_done_o(read_done),
+    .posted_fail_o(posted_fail),
+    .posted_fail_status_o(posted_fail_status),
+    .hold_dest_i(hold_dest_i),
+    .busy_dest_o(agent_busy_dest),
+    .tracker_busy_o(tracker_busy),
+    .tracker_start_o(tracker_start),
     .idle_o(agent_idle),
     .err_o(err_o[1])
   );
@@ -229,34 +283,195 @@ module imd_node
     end
   end
 
-  // Answer fences, cluster-barrier, barrier-wait and bulk instructions as unsupported
-  // until the scope, barrier and bulk units are built
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      side_done_valid <= 1'b0;
-      side_done       <= '0;
-    end else if (side_valid && side_ready) begin
-      side_done_valid       <= 1'b1;
-      side_done             <= '0;
-      side_done.op          <= side_cmd.op;
-      side_done.warp        <= side_cmd.warp;
-      side_done.status      <= StUnsupported;
-      side_done.lane_status <= {Lanes{StUnsupported}};
-      side_done.last        <= 1'b1;
-    end else if (side_done_ready) begin
-      side_done_valid <= 1'b0;
+  // Route side commands by unit
+  logic side_to_scope;
+  logic side_to_wait;
+
+  assign side_to_scope = side_cmd.op inside {OpFenceRel, OpFenceAcq, OpCbarArrive, OpCbarWait};
+  assign side_to_wait = (side_cmd.op == OpTxbarWait);
+  assign scope_cmd_valid = side_valid && side_to_scope;
+  assign wait_cmd_valid = side_valid && side_to_wait;
+  assign bulk_cmd_valid = side_valid && !side_to_scope && !side_to_wait;
+  assign side_ready = side_to_scope ? scope_cmd_ready :
+      side_to_wait ? wait_cmd_ready : bulk_cmd_ready;
+
+  // Answer barrier waits and bulk copies as unsupported until their units are built
+  logic  [1:0] standin_cmd_valid;
+  logic  [1:0] standin_cmd_ready;
+  logic  [1:0] standin_done_valid;
+  logic  [1:0] standin_done_ready;
+  wrsp_t [1:0] standin_done;
+
+  assign standin_cmd_valid = {bulk_cmd_valid, wait_cmd_valid};
+  assign {bulk_cmd_ready, wait_cmd_ready} = standin_cmd_ready;
+  assign standin_done_ready = {bulk_done_ready, wake_done_ready};
+  assign {bulk_done_valid, wake_done_valid} = standin_done_valid;
+  assign {bulk_done, wake_done} = standin_done;
+
+  for (genvar unit = 0; unit < 2; unit++) begin : g_standin
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        standin_done_valid[unit] <= 1'b0;
+        standin_done[unit]       <= '0;
+      end else if (standin_cmd_valid[unit] && standin_cmd_ready[unit]) begin
+        standin_done_valid[unit]       <= 1'b1;
+        standin_done[unit]             <= '0;
+        standin_done[unit].op          <= side_cmd.op;
+        standin_done[unit].warp        <= side_cmd.warp;
+        standin_done[unit].status      <= StUnsupported;
+        standin_done[unit].lane_status <= {Lanes{StUnsupported}};
+        standin_done[unit].last        <= 1'b1;
+      end else if (standin_done_ready[unit]) begin
+        standin_done_valid[unit] <= 1'b0;
+      end
+    end
+
+    assign standin_cmd_ready[unit] = !standin_done_valid[unit] || standin_done_ready[unit];
+  end
+
+  // Merge completions round-robin; every completion is a single beat
+  localparam int unsigned DoneSources = 3;
+
+  logic  [DoneSources-1:0] done_valid;
+  logic  [DoneSources-1:0] done_grant;
+  wrsp_t [DoneSources-1:0] done_beat;
+  logic  [DoneSources-1:0] done_last;
+
+  assign done_valid = {bulk_done_valid, wake_done_valid, scope_done_valid};
+  assign done_beat = {bulk_done, wake_done, scope_done};
+
+  always_comb begin
+    done_grant = '0;
+    for (int offset = 1; offset <= DoneSources; offset++) begin
+      for (int source = 0; source < DoneSources; source++) begin
+        if ((done_grant == '0) && done_valid[source] &&
+            (done_last[(source + DoneSources - offset) % DoneSources])) begin
+          done_grant[source] = 1'b1;
+        end
+      end
     end
   end
 
-  assign side_ready = !side_done_valid || side_done_ready;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_last <= DoneSources'(1) << (DoneSources - 1);
+    end else if (side_done_valid && side_done_ready) begin
+      done_last <= done_grant;
+    end
+  end
 
-  // Nothing to drain or invalidate until the scope unit is built
-  assign l1_drain_req_o = 1'b0;
-  assign l1_inv_req_o = 1'b0;
+  assign side_done_valid = (done_valid != '0);
+  assign {bulk_done_ready, wake_done_ready, scope_done_ready} =
+      side_done_ready ? done_grant : '0;
+  always_comb begin
+    side_done = '0;
+    for (int source = 0; source < DoneSources; source++) begin
+      if (done_grant[source]) begin
+        side_done = done_beat[source];
+      end
+    end
+  end
+
+  // Count local-port writes until their response leaves the target, which follows the last
+  // merge of the write, as a stand-in for the target's write-done pulse
+  localparam int unsigned LocalInFlight = 8;
+
+  logic       local_write_flag;
+  logic       local_flag_ready;
+  logic       local_flag_valid;
+  logic [3:0] local_flag_count;
+
+  assign local_write = lmem_req_valid_i && lmem_req_ready_o && lmem_req_i.write;
+
+  imd_fifo #(
+      .entry_t(logic),
+      .Depth  (LocalInFlight)
+  ) u_local_writes (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(lmem_req_valid_i && lmem_req_ready_o),
+      .push_ready_o(local_flag_ready),
+      .push_data_i (lmem_req_i.write),
+      .pop_valid_o (local_flag_valid),
+      .pop_ready_i (lmem_rsp_valid_o && lmem_rsp_ready_i),
+      .pop_data_o  (local_write_flag),
+      .count_o     (local_flag_count)
+  );
+
+  assign local_write_done = lmem_rsp_valid_o && lmem_rsp_ready_i && local_write_flag;
+
+  // Leave the bulk engine's counts idle until it is built
+  assign bulk_count = 1'b0;
+  assign bulk_count_mask = '0;
+  assign bulk_acked = 1'b0;
+  assign bulk_acked_source = '0;
+  assign bulk_acked_epoch = 1'b0;
+
+  // Scope unit
+  imd_scope #(
+      .Cfg   (Cfg),
+      .wrsp_t(wrsp_t)
+  ) u_scope (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .node_id_i           (node_id_i),
+      .node_cfg_i          (node_cfg_i),
+      .cmd_valid_i         (scope_cmd_valid),
+      .cmd_ready_o         (scope_cmd_ready),
+      .cmd_i               (side_cmd),
+      .done_valid_o        (scope_done_valid),
+      .done_ready_i        (scope_done_ready),
+      .done_o              (scope_done),
+      .epoch_o             (epoch),
+      .write_sent_i        (write_sent),
+      .write_sent_dest_i   (write_sent_dest),
+      .write_sent_epoch_i  (write_sent_epoch),
+      .write_acked_i       (write_acked),
+      .write_acked_source_i(write_acked_source),
+      .write_acked_epoch_i (write_acked_epoch),
+      .local_write_i       (local_write),
+      .local_write_done_i  (local_write_done),
+      .bulk_count_i        (bulk_count),
+      .bulk_count_mask_i   (bulk_count_mask),
+      .bulk_acked_i        (bulk_acked),
+      .bulk_acked_source_i (bulk_acked_source),
+      .bulk_acked_epoch_i  (bulk_acked_epoch),
+      .read_start_i        (read_start),
+      .read_done_i         (read_done),
+      .posted_fail_i       (posted_fail),
+      .posted_fail_status_i(posted_fail_status),
+      .posted_status_o     (exit_status_o),
+      .l1_drain_req_o      (l1_drain_req_o),
+      .l1_drain_ack_i      (l1_drain_ack_i),
+      .l1_inv_req_o        (l1_inv_req_o),
+      .l1_inv_ack_i        (l1_inv_ack_i),
+      .cbar_arrive_o       (cbar_arrive_o),
+      .cbar_release_i      (cbar_release_i),
+      .busy_dest_o         (scope_busy_dest),
+      .idle_o              (scope_idle),
+      .fence_busy_o        (fence_busy),
+      .fence_start_o       (fence_start),
+      .wait_busy_o         (cbar_wait_busy),
+      .wait_start_o        (cbar_wait_start)
+  );
+
+  // Exit and watchdog view
+  assign busy_dest_o = agent_busy_dest | scope_busy_dest;
+  assign quiet_o = agent_idle && scope_idle;
+  assign target_idle_o = target_idle;
+
+  always_comb begin
+    watch_o               = '0;
+    watch_o.tracker_busy  = tracker_busy;
+    watch_o.tracker_start = tracker_start;
+    watch_o.fence_busy    = fence_busy;
+    watch_o.fence_start   = fence_start;
+    watch_o.wait_busy     = cbar_wait_busy;
+    watch_o.wait_start    = cbar_wait_start;
+  end
 
   // Block exit is not built; the request is never acknowledged
   assign exit_ack_o = 1'b0;
-  assign exit_status_o = StOk;
 
 `ifndef SYNTHESIS
   ordered_send_has_credit_a :
@@ -265,6 +480,80 @@ module imd_node
   rsp_dest_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rsp_out_valid_o |-> int'(target_rsp_flit.dest) < Sms);
+  local_flags_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lmem_req_valid_i && lmem_req_ready_o |-> local_flag_ready);
+  local_flags_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   local_flag_count <= 4'(LocalInFlight));
+  local_flags_match_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lmem_rsp_valid_o |-> local_flag_valid);
+  side_done_single_beat_a :
+  assert property (@(posedge clk) disable iff (!rst_n) side_done_valid |-> side_done.last);
+
+  // Keep a shadow of the write flits in flight, taken from the flits themselves and applied one
+  // cycle late to line up with the scope unit's counters
+  typedef struct packed {
+    logic           write;
+    logic [SmW-1:0] dest;
+    logic           epoch;
+  } shadow_t;
+
+  shadow_t     shadow_tag  [MaxTrackers];
+  int unsigned shadow_count[2][MaxSms];
+  shadow_t     shadow_sent;
+  shadow_t     shadow_acked;
+  shadow_t     shadow_new;
+  logic        shadow_send;
+
+  assign shadow_send = (agent_net_valid && agent_net_ready) || (own_valid && own_ready);
+
+  always_comb begin
+    shadow_new = '0;
+    if (shadow_send) begin
+      shadow_new.write = (agent_net_flit.op != ReqLoad);
+      shadow_new.epoch = agent_net_flit.epoch;
+      for (int dest = 0; dest < MaxSms; dest++) begin
+        if (agent_net_flit.dest[dest]) shadow_new.dest = SmW'(dest);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_count <= '{default: 0};
+      shadow_sent  <= '0;
+      shadow_acked <= '0;
+    end else begin
+      for (int epoch_index = 0; epoch_index < 2; epoch_index++) begin
+        for (int dest = 0; dest < MaxSms; dest++) begin
+          shadow_count[epoch_index][dest] <= shadow_count[epoch_index][dest] +
+              int'(shadow_sent.write && (shadow_sent.epoch == 1'(epoch_index)) &&
+                   (shadow_sent.dest == SmW'(dest))) -
+              int'(shadow_acked.write && (shadow_acked.epoch == 1'(epoch_index)) &&
+                   (shadow_acked.dest == SmW'(dest)));
+        end
+      end
+      if (shadow_send) begin
+        shadow_tag[agent_net_flit.tag] <= shadow_new;
+      end
+      shadow_sent  <= shadow_new;
+      shadow_acked <= (rsp_in_valid_i && (rsp_in_flit_i.kind != RspBulkAck)) ?
+          shadow_tag[rsp_in_flit_i.tag] : '0;
+    end
+  end
+
+  for (genvar epoch_index = 0; epoch_index < 2; epoch_index++) begin : g_shadow_epoch
+    for (genvar dest = 0; dest < Sms; dest++) begin : g_shadow_dest
+      counter_matches_flits_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       int'(u_scope.u_count.count[epoch_index][dest]) -
+                       ((node_id_i == SmW'(dest)) ?
+                        int'(u_scope.u_count.local_count[epoch_index]) : 0) ==
+                       int'(shadow_count[epoch_index][dest]));
+    end
+  end
 `endif
 
 endmodule

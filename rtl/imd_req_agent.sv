@@ -9,54 +9,64 @@ module imd_req_agent
     parameter type req_flit_t = imd_pkg::req_flit_t,
     parameter type rsp_flit_t = imd_pkg::rsp_flit_t
 ) (
-    input  logic                  clk,
+    input  logic                          clk,
     /* verilator lint_off SYNCASYNCNET */  // The assertions sample rst_n in disable iff
-    input  logic                  rst_n,
+    input  logic                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic        [SmW-1:0] node_id_i,
-    input  node_cfg_t             node_cfg_i,
-    input  logic                  enable_i,
+    input  logic        [        SmW-1:0] node_id_i,
+    input  node_cfg_t                     node_cfg_i,
+    input  logic                          enable_i,
     // Warp issue
-    input  logic                  issue_valid_i,
-    output logic                  issue_ready_o,
-    input  issue_beat_t           issue_beat_i,
+    input  logic                          issue_valid_i,
+    output logic                          issue_ready_o,
+    input  issue_beat_t                   issue_beat_i,
     // Warp response
-    output logic                  wrsp_valid_o,
-    input  logic                  wrsp_ready_i,
-    output wrsp_t                 wrsp_o,
+    output logic                          wrsp_valid_o,
+    input  logic                          wrsp_ready_i,
+    output wrsp_t                         wrsp_o,
     // Ordered request channel
-    output logic                  net_valid_o,
-    input  logic                  net_ready_i,
-    output req_flit_t             net_flit_o,
+    output logic                          net_valid_o,
+    input  logic                          net_ready_i,
+    output req_flit_t                     net_flit_o,
     // Own-rank flits into the local queue
-    output logic                  own_valid_o,
-    input  logic                  own_ready_i,
-    output req_flit_t             own_flit_o,
-    output logic                  own_hold_o,
+    output logic                          own_valid_o,
+    input  logic                          own_ready_i,
+    output req_flit_t                     own_flit_o,
+    output logic                          own_hold_o,
     // Responses
-    input  logic                  rsp_valid_i,
-    input  rsp_flit_t             rsp_flit_i,
+    input  logic                          rsp_valid_i,
+    input  rsp_flit_t                     rsp_flit_i,
     // Instructions for other units and their completions
-    output logic                  side_valid_o,
-    input  logic                  side_ready_i,
-    output issue_cmd_t            side_cmd_o,
-    input  logic                  side_done_valid_i,
-    output logic                  side_done_ready_o,
-    input  wrsp_t                 side_done_i,
+    output logic                          side_valid_o,
+    input  logic                          side_ready_i,
+    output issue_cmd_t                    side_cmd_o,
+    input  logic                          side_done_valid_i,
+    output logic                          side_done_ready_o,
+    input  wrsp_t                         side_done_i,
     // Scope accounting
-    input  logic                  epoch_i,
-    output logic                  write_sent_o,
-    output logic        [SmW-1:0] write_sent_dest_o,
-    output logic                  write_sent_epoch_o,
-    output logic                  write_acked_o,
-    output logic        [SmW-1:0] write_acked_source_o,
-    output logic                  write_acked_epoch_o,
-    output logic                  idle_o,
-    output err_report_t           err_o
+    input  logic                          epoch_i,
+    output logic                          write_sent_o,
+    output logic        [        SmW-1:0] write_sent_dest_o,
+    output logic                          write_sent_epoch_o,
+    output logic                          write_acked_o,
+    output logic        [        SmW-1:0] write_acked_source_o,
+    output logic                          write_acked_epoch_o,
+    output logic                          read_start_o,
+    output logic                          read_done_o,
+    output logic                          posted_fail_o,
+    output status_e                       posted_fail_status_o,
+    // Exit and watchdog
+    input  logic        [     MaxSms-1:0] hold_dest_i,
+    output logic        [     MaxSms-1:0] busy_dest_o,
+    output logic        [MaxTrackers-1:0] tracker_busy_o,
+    output logic        [MaxTrackers-1:0] tracker_start_o,
+    output logic                          idle_o,
+    output err_report_t                   err_o
 );
 
   localparam int unsigned InjectDepth = 4;
   localparam int unsigned InjectCountW = $clog2(InjectDepth + 1);
+  localparam int unsigned FlightW = $clog2(MaxTrackers + 1);
 
   typedef struct packed {
     logic           own;
@@ -112,6 +122,8 @@ module imd_req_agent
   logic                         coalesce_idle;
   logic                         tracker_idle;
   logic                         reassemble_idle;
+
+  logic                         read_done;
 
   // Reassembly to tracker
   logic      [   TagW-1:0]      query_tag;
@@ -199,6 +211,8 @@ module imd_req_agent
       .posted_err_source_o (posted_err_source),
       .posted_err_status_o (posted_err_status),
       .posted_err_offset_o (posted_err_offset),
+      .busy_o              (tracker_busy_o),
+      .start_o             (tracker_start_o),
       .idle_o              (tracker_idle)
   );
 
@@ -234,6 +248,7 @@ module imd_req_agent
       .wrsp_valid_o     (wrsp_valid_o),
       .wrsp_ready_i     (wrsp_ready_i),
       .wrsp_o           (wrsp_o),
+      .read_done_o      (read_done),
       .idle_o           (reassemble_idle)
   );
 
@@ -265,14 +280,17 @@ module imd_req_agent
 
   // Leave room for the flit in the gather register and one more
   assign flit_room = (inject_count <= InjectCountW'(InjectDepth - 2));
-  assign drained = (inject_count == '0);
+  assign drained   = (inject_count == '0);
 
-  // Steer the head to the network or the local queue
-  assign net_valid_o = head_valid && !head.own;
-  assign own_valid_o = head_valid && head.own;
+  // Steer the head to the network or the local queue, holding flits to an exiting destination
+  logic held;
+
+  assign held = hold_dest_i[head.dest];
+  assign net_valid_o = head_valid && !head.own && !held;
+  assign own_valid_o = head_valid && head.own && !held;
   assign net_flit_o = head.flit;
   assign own_flit_o = head.flit;
-  assign head_ready = head.own ? own_ready_i : net_ready_i;
+  assign head_ready = !held && (head.own ? own_ready_i : net_ready_i);
   assign inject = head_valid && head_ready;
 
   // Count own-rank flits still inside the agent
@@ -302,9 +320,41 @@ module imd_req_agent
     end
   end
 
-  // The error log keeps no status, and extra stays zero because every report stands alone
-  logic unused_err_status;
-  assign unused_err_status = ^{local_err_status, posted_err_status};
+  // Report loads and atomics to the scope unit as they start and return
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_start_o <= 1'b0;
+      read_done_o  <= 1'b0;
+    end else begin
+      read_start_o <= ctx_valid && ctx_ready;
+      read_done_o  <= read_done;
+    end
+  end
+
+  // Count requests in flight per destination, from injection to response
+  logic [MaxSms-1:0][FlightW-1:0] in_flight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight   <= '0;
+      busy_dest_o <= '0;
+    end else begin
+      for (int dest = 0; dest < MaxSms; dest++) begin
+        logic sent;
+        logic answered;
+        sent = inject && (head.dest == SmW'(dest));
+        answered = rsp_valid_i && (rsp_flit_i.kind != RspBulkAck) &&
+            (rsp_flit_i.source == SmW'(dest));
+        in_flight[dest] <= in_flight[dest] + FlightW'(sent) - FlightW'(answered);
+        busy_dest_o[dest] <= (in_flight[dest] != '0) || sent ||
+            ((head_valid && head.own) && (head.dest == SmW'(dest)));
+      end
+    end
+  end
+
+  // Give the scope unit the status of each posted failure, acknowledgments first
+  assign posted_fail_o = posted_err || (local_err_valid && local_err_ready);
+  assign posted_fail_status_o = posted_err ? posted_err_status : local_err_status;
 
   // Hold a lane failure until the error port is free, so the coalescer sees a registered ready
   logic               local_err_pending;
@@ -350,14 +400,18 @@ module imd_req_agent
 `ifndef SYNTHESIS
   net_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   net_valid_o && !net_ready_i |=> net_valid_o && $stable(
+                   net_valid_o && !net_ready_i |=> (net_valid_o || held) && $stable(
       net_flit_o
   ));
   own_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   own_valid_o && !own_ready_i |=> own_valid_o && $stable(
+                   own_valid_o && !own_ready_i |=> (own_valid_o || held) && $stable(
       own_flit_o
   ));
+  in_flight_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_valid_i && (rsp_flit_i.kind != RspBulkAck) |->
+                   in_flight[rsp_flit_i.source] != '0);
   inject_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) flit_valid |-> inject_push_ready);
   own_count_bound_a :

@@ -40,6 +40,7 @@ module imd_req_reassemble
     output logic                       wrsp_valid_o,
     input  logic                       wrsp_ready_i,
     output wrsp_t                      wrsp_o,
+    output logic                       read_done_o,
     output logic                       idle_o
 );
 
@@ -265,6 +266,7 @@ module imd_req_reassemble
   assign take_side = can_load && side_done_valid_i && !take_walker && !lock_walker;
   assign side_done_ready_o = take_side;
   assign ctx_pop = take_walker && emit_last;
+  assign read_done_o = ctx_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -8,34 +8,37 @@ module imd_req_tracker
     localparam int unsigned Trackers = Cfg.trackers,
     localparam int unsigned IdxW = $clog2(Trackers)
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // Allocation, one tracker per flit
-    output logic                    alloc_valid_o,
-    output logic      [   TagW-1:0] alloc_tag_o,
-    input  logic                    alloc_i,
-    input  logic                    alloc_posted_i,
-    input  logic                    alloc_write_i,
+    output logic                        alloc_valid_o,
+    output logic      [       TagW-1:0] alloc_tag_o,
+    input  logic                        alloc_i,
+    input  logic                        alloc_posted_i,
+    input  logic                        alloc_write_i,
     // Offset of a posted flit, kept for its error report
-    input  logic                    note_i,
-    input  logic      [   TagW-1:0] note_tag_i,
-    input  logic      [OffsetW-1:0] note_offset_i,
+    input  logic                        note_i,
+    input  logic      [       TagW-1:0] note_tag_i,
+    input  logic      [    OffsetW-1:0] note_offset_i,
     // Responses
-    input  logic                    rsp_valid_i,
-    input  rsp_flit_t               rsp_flit_i,
-    input  logic      [   TagW-1:0] query_tag_i,
-    output logic                    query_responded_o,
-    input  logic                    free_i,
-    input  logic      [   TagW-1:0] free_tag_i,
+    input  logic                        rsp_valid_i,
+    input  rsp_flit_t                   rsp_flit_i,
+    input  logic      [       TagW-1:0] query_tag_i,
+    output logic                        query_responded_o,
+    input  logic                        free_i,
+    input  logic      [       TagW-1:0] free_tag_i,
     // Scope accounting and posted errors
-    output logic                    write_acked_o,
-    output logic      [    SmW-1:0] write_acked_source_o,
-    output logic                    write_acked_epoch_o,
-    output logic                    posted_err_o,
-    output logic      [    SmW-1:0] posted_err_source_o,
-    output status_e                 posted_err_status_o,
-    output logic      [OffsetW-1:0] posted_err_offset_o,
-    output logic                    idle_o
+    output logic                        write_acked_o,
+    output logic      [        SmW-1:0] write_acked_source_o,
+    output logic                        write_acked_epoch_o,
+    output logic                        posted_err_o,
+    output logic      [        SmW-1:0] posted_err_source_o,
+    output status_e                     posted_err_status_o,
+    output logic      [    OffsetW-1:0] posted_err_offset_o,
+    // Watchdog view
+    output logic      [MaxTrackers-1:0] busy_o,
+    output logic      [MaxTrackers-1:0] start_o,
+    output logic                        idle_o
 );
 
   logic    [   Trackers-1:0]           busy;
@@ -186,6 +189,8 @@ module imd_req_tracker
   assign posted_err_offset_o = offsets[rsp_q_index];
 
   assign idle_o = (busy == '0);
+  assign busy_o = MaxTrackers'(busy);
+  assign start_o = MaxTrackers'(alloc_mask);
 
   // Ignore tag bits above the tracker count and payload fields read elsewhere
   logic unused_fields;

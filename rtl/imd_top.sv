@@ -83,6 +83,15 @@ module imd_top
   logic        [Sms-1:0]       init_done;
   err_report_t [Sms-1:0][1:0]  err;
 
+  // Exit, cluster barrier and watchdog signals of the nodes
+  logic   [Sms-1:0][MaxSms-1:0] hold_dest;
+  logic   [Sms-1:0][MaxSms-1:0] busy_dest;
+  logic   [Sms-1:0]             quiet;
+  logic   [Sms-1:0]             target_idle;
+  logic   [Sms-1:0]             cbar_arrive;
+  logic   [Sms-1:0]             cbar_release;
+  watch_t [Sms-1:0]             watch;
+
   // Release reset synchronously
   imd_reset_sync u_reset_sync (
     .clk(clk),
@@ -144,9 +153,26 @@ module imd_top
       .ecc_inject_i(ecc_inject[sm]),
       .ecc_inject_taken_o(ecc_inject_taken[sm]),
       .init_done_o(init_done[sm]),
-      .err_o(err[sm])
+      .err_o(err[sm]),
+      .hold_dest_i(hold_dest[sm]),
+      .busy_dest_o(busy_dest[sm]),
+      .quiet_o(quiet[sm]),
+      .target_idle_o(target_idle[sm]),
+      .cbar_arrive_o(cbar_arrive[sm]),
+      .cbar_release_i(cbar_release[sm]),
+      .watch_o(watch[sm])
     );
   end
+
+  // Hold no destination until block exit is built
+  assign hold_dest = '0;
+
+  // Leave the cluster barrier open until its combining tree is built
+  assign cbar_release = '0;
+
+  // Leave the exit and watchdog views to the control unit
+  logic unused_node_views;
+  assign unused_node_views = ^{busy_dest, quiet, target_idle, watch, cbar_arrive};
 
   // Request network, ordered and bulk channels
   imd_router #(

@@ -97,6 +97,9 @@ package imd_ref_pkg;
 
   int unsigned model_errors;
 
+  // First posted error of each SM not yet reported by a release
+  status_e posted_status[MaxSms];
+
   localparam logic [1:0] FaultNone = 2'd0;
   localparam logic [1:0] FaultCorrected = 2'd1;
   localparam logic [1:0] FaultUncorrected = 2'd2;
@@ -126,6 +129,11 @@ package imd_ref_pkg;
     err_log       = '0;
     err_events.delete();
     err_serial = 1'b1;
+    for (int sm = 0; sm < MaxSms; sm++) posted_status[sm] = StOk;
+  endfunction
+
+  function automatic void note_posted(int unsigned sm, status_e status);
+    if (posted_status[sm] == StOk) posted_status[sm] = status;
   endfunction
 
   function automatic longint unsigned word_key(int unsigned sm, int unsigned word);
@@ -528,6 +536,8 @@ package imd_ref_pkg;
     int unsigned bytes = 1 << in.size;
     int unsigned first_failing = 0;
     bit failing = 1'b0;
+    status_e issue_status = StOk;
+    status_e target_status = StOk;
     longint unsigned flit_seen[longint unsigned];
     logic [31:0] word_value[longint unsigned];
     logic [3:0] word_enable[longint unsigned];
@@ -539,7 +549,10 @@ package imd_ref_pkg;
       if (!in.active[l]) continue;
       status = issue_check(sm, in, l);
       if (status != StOk) begin
-        if (!failing) first_failing = in.lane_addr[l][OffsetW-1:0];
+        if (!failing) begin
+          first_failing = in.lane_addr[l][OffsetW-1:0];
+          issue_status  = status;
+        end
         failing = 1'b1;
         continue;
       end
@@ -552,6 +565,7 @@ package imd_ref_pkg;
           flit_seen[flit] = 1;
           ref_log(ErrExited, phys, sm, (offset / 32) * 32);
           ref_log(ErrPosted, sm, phys, (offset / 32) * 32);
+          if (target_status == StOk) target_status = StExited;
         end
         continue;
       end
@@ -560,6 +574,7 @@ package imd_ref_pkg;
         if (!flit_seen.exists(flit)) begin
           flit_seen[flit] = 1;
           ref_log(ErrPosted, sm, phys, (offset / 32) * 32);
+          if (target_status == StOk) target_status = StUnsupported;
         end
       end
       for (int b = 0; b < int'(bytes); b++) begin
@@ -575,6 +590,8 @@ package imd_ref_pkg;
       end
     end
     if (failing) ref_log(ErrPosted, sm, sm, first_failing);
+    if (failing) note_posted(sm, issue_status);
+    if (target_status != StOk) note_posted(sm, target_status);
     foreach (word_value[key]) begin
       int unsigned phys = key / MemWords;
       int unsigned word = key % MemWords;
@@ -666,11 +683,13 @@ package imd_ref_pkg;
     int unsigned phys;
     if (status != StOk) begin
       ref_log(ErrPosted, sm, sm, offset);
+      note_posted(sm, status);
       return;
     end
     phys = node[sm].rank_map[in.addr[AddrW-1-:RankW]];
     if (!target_serves(sm, phys)) ref_log(ErrExited, phys, sm, (offset / 32) * 32);
     ref_log(ErrPosted, sm, phys, (offset / 32) * 32);
+    note_posted(sm, target_serves(sm, phys) ? StUnsupported : StExited);
   endfunction
 
   // Apply an accepted warp instruction; returns 1 when it expects a response
@@ -685,14 +704,24 @@ package imd_ref_pkg;
       OpStore: do_store(sm, in);
       OpAtomic: do_atomic(sm, in, exp);
       OpTxbarExpect, OpTxbarArrive: do_barrier_update(sm, in);
+      OpFenceRel, OpFenceAcq, OpCbarArrive, OpCbarWait: exp.active = '1;
       default: begin
         // Parts not built in this release answer with one unsupported beat
         exp.active = '1;
         for (int l = 0; l < Lanes; l++) exp.lane_status[l] = StUnsupported;
       end
     endcase
-    if (in.op inside {OpLoad, OpAtomic}) exp.status = first_status(exp.lane_status, exp.active);
-    else exp.status = StUnsupported;
+    if (in.op inside {OpLoad, OpAtomic}) begin
+      exp.status = first_status(exp.lane_status, exp.active);
+    end else if (in.op inside {OpFenceRel, OpCbarArrive}) begin
+      // A release reports the first posted error since the previous release
+      exp.status = posted_status[sm];
+      posted_status[sm] = StOk;
+    end else if (in.op inside {OpFenceAcq, OpCbarWait}) begin
+      exp.status = StOk;
+    end else begin
+      exp.status = StUnsupported;
+    end
     return exp.beats != 0;
   endfunction
 

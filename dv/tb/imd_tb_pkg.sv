@@ -55,6 +55,10 @@ package imd_tb_pkg;
   wrsp_event_t wrsp_events[$];
   lrsp_event_t lrsp_events[$];
 
+  // Warps completed by cluster-barrier release beats, in order, and the number of such beats
+  int unsigned released_waits[Sms][$];
+  int unsigned release_beats[Sms];
+
   // Expected responses
   wexp_t wexp[Sms][Warps];
   bit wpending[Sms][Warps];
@@ -235,7 +239,31 @@ package imd_tb_pkg;
   endfunction
 
   // Check one warp response beat against the model
+  // A cluster-barrier release beat completes every warp its mask names, and names the lowest
   function automatic void check_wrsp(int unsigned sm, wrsp_t rsp);
+    int unsigned lowest = Warps;
+    if (rsp.op != OpCbarWait || rsp.warp_mask == '0) begin
+      check_wrsp_one(sm, rsp);
+      return;
+    end
+    for (int w = Warps - 1; w >= 0; w--) if (rsp.warp_mask[w]) lowest = w;
+    if (lowest != rsp.warp) begin
+      tb_error($sformatf("SM %0d: release beat names warp %0d, lowest in mask %h is %0d", sm,
+                         rsp.warp, rsp.warp_mask, lowest));
+    end
+    for (int w = 0; w < Warps; w++) begin
+      if (rsp.warp_mask[w]) begin
+        wrsp_t member = rsp;
+        member.warp = WarpW'(w);
+        member.warp_mask = '0;
+        check_wrsp_one(sm, member);
+        released_waits[sm].push_back(w);
+      end
+    end
+    release_beats[sm]++;
+  endfunction
+
+  function automatic void check_wrsp_one(int unsigned sm, wrsp_t rsp);
     int unsigned warp = rsp.warp;
     wexp_t exp;
     int unsigned beat;

@@ -569,8 +569,8 @@ task automatic test_errors();
   check_error_log("txbar.arrive on a misaligned barrier");
   clear_error_log();
 
-  // Instructions not built in this release answer unsupported
-  tb_note("instructions not built");
+  // Synchronization instructions, each completing with one beat
+  tb_note("synchronization instructions");
   for (int op = OpTxbarWait; op <= OpCbarWait; op++) begin
     for (int scope = 0; scope < 3; scope++) begin
       in = new_instr(0, op_e'(op), 0);
@@ -578,6 +578,8 @@ task automatic test_errors();
       in.addr = cluster_addr(0, base);
       in.rank_mask = 16'h1;
       in.bytes = 256;
+      // Wait on a phase that has already passed, so a cluster-barrier wait completes at once
+      in.phase = 1'b1;
       issue_and_wait(0, in);
     end
   end

@@ -195,13 +195,6 @@ module imd_tb_top;
                    ));
         end
       end
-      if (l1_drain_req != '0 || l1_inv_req != '0) begin
-        tb_error($sformatf(
-                 "L1 request raised (drain %h, invalidate %h) with fences not built",
-                 l1_drain_req,
-                 l1_inv_req
-                 ));
-      end
       if (exit_ack != '0)
         tb_error($sformatf("exit_ack_o %h rose with no exit requested", exit_ack));
     end
@@ -733,6 +726,7 @@ module imd_tb_top;
   bit    test_found;
 
   `include "imd_tb_tests.svh"
+  `include "imd_tb_tests_scope.svh"
 
   // Test selection
   // Assertions watch the design only from the first reset on, because before it every register
