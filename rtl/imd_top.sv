@@ -167,12 +167,36 @@ module imd_top
   // Hold no destination until block exit is built
   assign hold_dest = '0;
 
-  // Leave the cluster barrier open until its combining tree is built
-  assign cbar_release = '0;
+  // Release a cluster once every live member has arrived. This loop-back stands in for the
+  // combining tree of the cluster barrier.
+  logic [Sms-1:0] cbar_arrived;
+  logic [Sms-1:0] cbar_complete;
+
+  always_comb begin
+    for (int sm = 0; sm < Sms; sm++) begin
+      cbar_complete[sm] = node_cfg[sm].live && (cbar_arrived[sm] || cbar_arrive[sm]);
+      for (int other = 0; other < Sms; other++) begin
+        if (node_cfg[other].live && (node_cfg[other].cluster == node_cfg[sm].cluster) &&
+            !(cbar_arrived[other] || cbar_arrive[other])) begin
+          cbar_complete[sm] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      cbar_arrived <= '0;
+      cbar_release <= '0;
+    end else begin
+      cbar_arrived <= (cbar_arrived | cbar_arrive) & ~cbar_complete;
+      cbar_release <= cbar_complete;
+    end
+  end
 
   // Leave the exit and watchdog views to the control unit
   logic unused_node_views;
-  assign unused_node_views = ^{busy_dest, quiet, target_idle, watch, cbar_arrive};
+  assign unused_node_views = ^{busy_dest, quiet, target_idle, watch};
 
   // Request network, ordered and bulk channels
   imd_router #(

@@ -1,4 +1,4 @@
-// Scope-unit tests: releases, acquires and posted-error status
+// Scope-unit tests: releases, acquires, posted-error status and the cluster barrier
 
 // Launch every SM into one cluster, rank r on SM r
 task automatic scope_launch(int unsigned warps = 64);
@@ -268,6 +268,98 @@ task automatic scope_check_exit_status(int unsigned sm);
   end
 endtask
 
+// Arrivals, parked waits released by one beat each, and data written before the barrier
+task automatic test_scope_cbar();
+  int unsigned warps_per_block = 2;
+  int unsigned waits[Sms][$];
+  int unsigned arrives[Sms][$];
+  int unsigned beats_before[Sms];
+  int unsigned word = Sms * RegionBytes / 4 + 512;
+  scope_launch(warps_per_block);
+  for (int phase = 0; phase < 4; phase++) begin
+    tb_note($sformatf("barrier phase %0d", phase));
+    for (int sm = 0; sm < Sms; sm++) begin
+      waits[sm].delete();
+      arrives[sm].delete();
+      beats_before[sm] = release_beats[sm];
+      released_waits[sm].delete();
+
+      // Park waits on the current phase
+      for (int i = 0; i < 3 + sm % 3; i++) begin
+        instr_t in = new_instr(sm, OpCbarWait, 0);
+        in.phase = 1'(phase);
+        waits[sm].push_back(in.warp);
+        issue_q[sm].push_back(in);
+      end
+
+      // Write a block through the local port behind bank conflicts
+      for (int i = 0; i < 3; i++) begin
+        lmem_q[sm].push_back(bank_sweep_local(word + 32 * phase - 16 + 16 * i, 1'b1));
+      end
+    end
+    for (int sm = 0; sm < Sms; sm++) begin
+      while (lmem_q[sm].size() != 0 || lmem_busy[sm] || issue_q[sm].size() != 0 ||
+             driver_busy[sm]) begin
+        @(posedge clk);
+      end
+    end
+    repeat (20) @(posedge clk);
+    for (int sm = 0; sm < Sms; sm++) begin
+      if (release_beats[sm] != beats_before[sm]) begin
+        tb_error($sformatf("SM %0d: waits released before any arrival", sm));
+      end
+    end
+
+    // Every warp of every block arrives
+    for (int sm = 0; sm < Sms; sm++) begin
+      for (int i = 0; i < int'(warps_per_block); i++) begin
+        instr_t in = scope_fence(sm, OpCbarArrive, ScopeCluster);
+        arrives[sm].push_back(in.warp);
+        issue_q[sm].push_back(in);
+      end
+    end
+    for (int sm = 0; sm < Sms; sm++) begin
+      foreach (arrives[sm][i]) wait_warp(sm, arrives[sm][i]);
+      foreach (waits[sm][i]) wait_warp(sm, waits[sm][i]);
+    end
+
+    // One release beat per SM names every parked warp
+    for (int sm = 0; sm < Sms; sm++) begin
+      if (release_beats[sm] != beats_before[sm] + 1) begin
+        tb_error($sformatf("SM %0d: %0d release beats for one phase", sm,
+                           release_beats[sm] - beats_before[sm]));
+      end
+      if (released_waits[sm].size() != waits[sm].size()) begin
+        tb_error($sformatf("SM %0d: %0d warps released, %0d parked", sm,
+                           released_waits[sm].size(), waits[sm].size()));
+      end
+    end
+
+    // The blocks written before the barrier are visible after it
+    for (int sm = 0; sm < Sms; sm++) begin
+      int unsigned peer = (sm + 1) % Sms;
+      instr_t in = new_instr(sm, OpLoad, 2);
+      for (int l = 0; l < Lanes; l++) in.lane_addr[l] = cluster_addr(peer, 4 * (word + 32 * phase + l));
+      issue_q[sm].push_back(in);
+    end
+    wait_idle(20000, 20);
+
+    // A wait on a phase that has passed completes at once, alone
+    for (int sm = 0; sm < Sms; sm++) begin
+      instr_t in = new_instr(sm, OpCbarWait, 0);
+      in.phase = 1'(phase);
+      beats_before[sm] = release_beats[sm];
+      issue_and_wait(sm, in, 200);
+      if (release_beats[sm] != beats_before[sm] + 1) begin
+        tb_error($sformatf("SM %0d: a passed wait did not complete with its own beat", sm));
+      end
+    end
+  end
+  check_error_log("after the cluster barrier");
+  check_all_memory();
+endtask
+
+`IMD_TB_TEST(scope_cbar)
 `IMD_TB_TEST(scope_release)
 `IMD_TB_TEST(scope_acquire)
 `IMD_TB_TEST(scope_posted)
