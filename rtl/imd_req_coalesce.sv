@@ -107,7 +107,7 @@ module imd_req_coalesce
   logic                                            setup_buf;
   logic        [ MaxSms-1:0]                       own_rank;
 
-  // Lowest and highest set bits as one-hot vectors
+  // Lowest set bit as a one-hot vector
   function automatic logic [Lanes-1:0] lowest_onehot(logic [Lanes-1:0] vector);
     logic [Lanes-1:0] below;
     below = vector << 1;
@@ -115,15 +115,6 @@ module imd_req_coalesce
       below = below | (below << step);
     end
     return vector & ~below;
-  endfunction
-
-  function automatic logic [Lanes-1:0] highest_onehot(logic [Lanes-1:0] vector);
-    logic [Lanes-1:0] above;
-    above = vector >> 1;
-    for (int step = 1; step < Lanes; step = step * 2) begin
-      above = above | (above >> step);
-    end
-    return vector & ~above;
   endfunction
 
   // Offset bits that name the lane's aligned block inside a sector
@@ -273,8 +264,7 @@ module imd_req_coalesce
     end
 
     // A store counted into a barrier also needs the barrier in range and 8-byte aligned
-    barrier_range = setup_txbar_q &&
-        ({1'b0, setup_barrier_q} > (OffsetW + 1)'(SmemBytes - 8));
+    barrier_range = setup_txbar_q && ({1'b0, setup_barrier_q} > (OffsetW + 1)'(SmemBytes - 8));
     barrier_align = setup_txbar_q && (setup_barrier_q[2:0] != '0);
 
     // Check each lane for rank, range and alignment, in that order
@@ -489,144 +479,60 @@ module imd_req_coalesce
   assign local_err_offset_o = buf_fail_offset[work];
 
   // ---------------------------------------------------------------------------
-  // Flit register between select and gather
+  // Flit gather
   // ---------------------------------------------------------------------------
 
-  logic                          flit_q_valid;
-  logic                          flit_q_buf;
-  logic [   Lanes-1:0]           flit_q_lanes;
-  logic [   Lanes-1:0][SubW-1:0] flit_q_offset;
-  logic [   AddrW-1:0]           flit_q_addr;
-  logic [     SmW-1:0]           flit_q_dest;
-  op_e                           flit_q_op;
-  amo_e                          flit_q_amo;
-  logic                          flit_q_txbar_en;
-  logic [BarrierW-1:0]           flit_q_txbar;
-  logic [         2:0]           flit_q_size;
-  logic [    TagW-1:0]           flit_q_tag;
-  logic                          flit_q_last;
-  logic                          flit_q_own;
-  logic                          flit_q_epoch;
+  logic                            flit_q_valid;
+  logic                            flit_q_buf;
+  logic                            flit_q_last;
+  logic                            flit_q_own;
+  logic [     Lanes-1:0]           flit_q_lanes;
+  logic [AddrW-SubW-1:0]           flit_q_sector;
+  logic [     Lanes-1:0][SubW-1:0] work_offset;
 
-  // Carry what the gather needs, so only the lane images are selected by buffer. The fields load
-  // every cycle and count only with the valid bit, which keeps the fire signal's fanout small.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flit_q_valid <= 1'b0;
-      flit_q_buf   <= 1'b0;
-      flit_q_lanes <= '0;
-      flit_q_tag   <= '0;
-      flit_q_last  <= 1'b0;
-      flit_q_own   <= 1'b0;
-      flit_q_epoch <= 1'b0;
-    end else begin
-      flit_q_valid <= fire_flit;
-      flit_q_buf   <= work;
-      flit_q_lanes <= join_lanes;
-      flit_q_tag   <= alloc_tag_i;
-      flit_q_last  <= last_flit;
-      flit_q_own   <= join_own;
-      flit_q_epoch <= epoch_i;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    flit_q_addr     <= join_addr;
-    flit_q_dest     <= join_dest;
-    flit_q_op       <= work_cmd.op;
-    flit_q_amo      <= work_cmd.amo;
-    flit_q_txbar_en <= work_cmd.txbar_en;
-    flit_q_txbar    <= work_cmd.txbar[OffsetW-1:3];
-    flit_q_size     <= buf_size[work];
+  always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      flit_q_offset[lane] <= buf_addr[work][lane][SubW-1:0];
+      work_offset[lane] = buf_addr[work][lane][SubW-1:0];
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Gather the header and data of the flit
-  // ---------------------------------------------------------------------------
-
-  logic                                   gather_cas;
-  logic        [     SubW-1:0]            gather_mask;
-  lane_image_t                            gather_image;
-  logic        [FlitBytes-1:0][Lanes-1:0] byte_cover;
-  logic        [FlitBytes-1:0][Lanes-1:0] data_cover;
-  logic        [FlitBytes-1:0][Lanes-1:0] winner;
-  logic        [FlitBytes-1:0]            byte_en;
-  logic        [ FlitBits-1:0]            flit_data;
-
-  assign gather_cas   = (flit_q_op == OpAtomic) && (flit_q_amo == AmoCas);
-  assign gather_mask  = block_mask(flit_q_size);
-  assign gather_image = buf_image[flit_q_buf];
-
-  always_comb begin
-    // Mark the bytes each lane covers, by sector position and by payload position
-    for (int position = 0; position < FlitBytes; position++) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        logic [SubW-1:0] differ;
-        differ = SubW'(position) ^ flit_q_offset[lane];
-        byte_cover[position][lane] = flit_q_lanes[lane] && ((differ & gather_mask) == '0);
-        data_cover[position][lane] = gather_cas ?
-            (flit_q_lanes[lane] && ((differ & gather_mask & SubW'(5'h0f)) == '0)) :
-            byte_cover[position][lane];
-      end
-      byte_en[position] = (byte_cover[position] != '0);
-
-      // Let the highest lane win a byte written twice
-      winner[position]  = highest_onehot(data_cover[position]);
-    end
-
-    // Select each payload byte from its winning lane's image
-    flit_data = '0;
-    for (int position = 0; position < FlitBytes; position++) begin
-      logic [3:0] image_byte;
-      image_byte = gather_cas ? {position[4], position[2:0]} : position[3:0];
-      for (int lane = 0; lane < Lanes; lane++) begin
-        flit_data[8*position+:8] = flit_data[8*position+:8] |
-            ({8{winner[position][lane]}} & gather_image[lane][image_byte]);
-      end
-    end
-  end
-
-  // Assemble the flit
-  always_comb begin
-    flit_o = '0;
-    flit_o.dest = MaxSms'(1) << flit_q_dest;
-    flit_o.source = node_id_i;
-    flit_o.cluster = node_cfg_i.cluster;
-    unique case (flit_q_op)
-      OpStore: flit_o.op = ReqStore;
-      OpAtomic: flit_o.op = ReqAtomic;
-      OpTxbarExpect: flit_o.op = ReqTxbarExpect;
-      OpTxbarArrive: flit_o.op = ReqTxbarArrive;
-      default: flit_o.op = ReqLoad;
-    endcase
-    flit_o.amo = flit_q_amo;
-    flit_o.wide = (flit_q_op == OpAtomic) && (flit_q_size == 3'd3);
-    flit_o.sector = flit_q_addr[OffsetW-1:SubW];
-    flit_o.byte_en = byte_en;
-    flit_o.tag = flit_q_tag;
-    flit_o.epoch = flit_q_epoch;
-    if (flit_q_op == OpStore) begin
-      flit_o.txbar_en = flit_q_txbar_en;
-      flit_o.txbar = flit_q_txbar;
-    end else if (is_txbar(flit_q_op)) begin
-      flit_o.txbar_en = 1'b1;
-      flit_o.txbar = flit_q_addr[OffsetW-1:3];
-    end
-    flit_o.data = flit_data;
-  end
+  imd_req_gather #(
+      .req_flit_t(req_flit_t),
+      .Buffers   (Buffers)
+  ) u_gather (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .node_id_i      (node_id_i),
+      .cluster_i      (node_cfg_i.cluster),
+      .epoch_i        (epoch_i),
+      .select_i       (fire_flit),
+      .select_buf_i   (work),
+      .select_lanes_i (join_lanes),
+      .select_tag_i   (alloc_tag_i),
+      .select_last_i  (last_flit),
+      .select_own_i   (join_own),
+      .select_addr_i  (join_addr),
+      .select_dest_i  (join_dest),
+      .select_cmd_i   (work_cmd),
+      .select_size_i  (buf_size[work]),
+      .select_offset_i(work_offset),
+      .image_i        (buf_image),
+      .flit_valid_o   (flit_q_valid),
+      .flit_o         (flit_o),
+      .flit_own_o     (flit_q_own),
+      .flit_write_o   (flit_write_o),
+      .flit_dest_o    (flit_dest_o),
+      .gather_buf_o   (flit_q_buf),
+      .gather_last_o  (flit_q_last),
+      .gather_lanes_o (flit_q_lanes),
+      .gather_sector_o(flit_q_sector),
+      .note_o         (note_o),
+      .note_tag_o     (note_tag_o),
+      .note_offset_o  (note_offset_o)
+  );
 
   assign flit_valid_o = flit_q_valid;
-  assign flit_own_o = flit_q_own;
-  assign flit_write_o = (flit_q_op != OpLoad);
-  assign flit_dest_o = flit_q_dest;
-
-  // Keep the offset of posted flits for error reports
-  assign note_o = flit_q_valid && is_posted(flit_q_op);
-  assign note_tag_o = flit_q_tag;
-  assign note_offset_o = addr_offset(flit_q_addr);
+  assign flit_own_o   = flit_q_own;
 
   // ---------------------------------------------------------------------------
   // Side port
@@ -829,8 +735,6 @@ module imd_req_coalesce
   ));
   data_beats_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) data_beat |-> buf_beats[fill] != 3'd4);
-  flit_has_lanes_a :
-  assert property (@(posedge clk) disable iff (!rst_n) flit_q_valid |-> flit_q_lanes != '0);
   select_has_lanes_a :
   assert property (@(posedge clk) disable iff (!rst_n) fire_flit |-> join_lanes != '0);
   select_sending_lanes_a :
@@ -843,7 +747,7 @@ module imd_req_coalesce
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       off_sector[lane] = flit_q_lanes[lane] &&
-          (buf_addr[flit_q_buf][lane][AddrW-1:SubW] != flit_q_addr[AddrW-1:SubW]);
+          (buf_addr[flit_q_buf][lane][AddrW-1:SubW] != flit_q_sector);
     end
   end
   flit_one_sector_a :
