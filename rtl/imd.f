@@ -26,8 +26,11 @@ rtl/imd_target_arb.sv
 rtl/imd_target_bulk.sv
 rtl/imd_target_flit.sv
 rtl/imd_target_warp.sv
+rtl/imd_slot_ring.sv
 rtl/imd_target_lrsp.sv
 rtl/imd_target_rsp.sv
+rtl/imd_txbar.sv
+rtl/imd_target_banks.sv
 rtl/imd_target.sv
 rtl/imd_ctrl_errlog.sv
 rtl/imd_ctrl.sv

@@ -69,6 +69,11 @@ module imd_atomic
   logic [  WordW-1:0]            merged;
   logic [       63:0]            execute_result;
   logic                          execute_request;
+  logic [       31:0]            barrier_bytes;
+  logic [       15:0]            barrier_count;
+  logic                          barrier_complete;
+  logic [       63:0]            barrier_result;
+  logic                          execute_flip;
 
   // Write stage
   logic                          write_valid;
@@ -80,6 +85,7 @@ module imd_atomic
   logic                          write_request;
   logic                          write_force;
   logic                          write_poisoned;
+  logic                          write_flip;
   logic                          write_effective;
   logic [  WordW-1:0]            fp_result;
   logic [       63:0]            final_value;
@@ -237,6 +243,36 @@ module imd_atomic
     end
   end
 
+  // Count a barrier update and flip the phase when bytes and arrivals both reach zero
+  always_comb begin
+    logic [31:0] old_bytes;
+    logic [31:0] delta;
+    logic        bytes_zero;
+    old_bytes = execute_old_value[31:0];
+    delta = execute_op.operand[31:0];
+    barrier_bytes = old_bytes + delta;
+    // Test the sum for zero without its carry chain, so the flip fits the stage
+    bytes_zero = (old_bytes ^ delta) == ((old_bytes | delta) << 1);
+    barrier_count = execute_old_value[47:32] - execute_op.operand[47:32];
+    barrier_complete = bytes_zero && execute_old_value[47:32] == execute_op.operand[47:32];
+    if (barrier_complete) begin
+      barrier_result = {
+        !execute_old_value[BarrierPhase],
+        execute_old_value[62:48],
+        1'b0,
+        execute_old_value[62:48],
+        32'h0
+      };
+    end else begin
+      barrier_result = {execute_old_value[63:48], barrier_count, barrier_bytes};
+    end
+  end
+
+  // A wait finds its phase complete when the phase bit has moved on
+  assign execute_flip = (execute_op.kind == AopWait)
+                        ? execute_old_value[BarrierPhase] != execute_op.operand[0]
+                        : barrier_complete;
+
   // Choose the result by kind
   always_comb begin
     execute_result  = execute_old_value;
@@ -248,6 +284,10 @@ module imd_atomic
       end
       AopMerge: begin
         execute_result  = {32'h0, merged};
+        execute_request = 1'b1;
+      end
+      AopTxbar: begin
+        execute_result  = barrier_result;
         execute_request = 1'b1;
       end
       default: begin
@@ -268,6 +308,7 @@ module imd_atomic
       write_request    <= execute_request;
       write_force      <= execute_force;
       write_poisoned   <= |(execute_old_poison & execute_op.words);
+      write_flip       <= execute_flip;
     end
   end
 
@@ -377,6 +418,9 @@ module imd_atomic
     done_o.slot   = write_op.slot;
     done_o.lane   = write_op.lane;
     done_o.poison = write_poisoned;
+    done_o.pair   = write_op.pair;
+    done_o.flip   = write_flip && !write_poisoned;
+    done_o.warp   = write_op.warp;
     if (write_poisoned) begin
       done_o.old = '0;
     end else if (write_op.wide) begin
@@ -416,6 +460,9 @@ module imd_atomic
   enter_words_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    enter_i |-> op_i.words != 2'b00 && (!op_i.wide || op_i.words == 2'b11));
+  barrier_wide_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   enter_i && op_i.kind inside {AopTxbar, AopWait} |-> op_i.wide);
   fp_narrow_a :
   assert property (@(posedge clk) disable iff (!rst_n) enter_i && enter_fp |-> !op_i.wide);
   fp_not_final_ahead_a :

@@ -8,7 +8,9 @@ module imd_target
     parameter type req_flit_t = imd_pkg::req_flit_t,
     parameter type rsp_flit_t = imd_pkg::rsp_flit_t,
     parameter type lmem_req_t = imd_pkg::lmem_req_t,
-    parameter type lmem_rsp_t = imd_pkg::lmem_rsp_t
+    parameter type lmem_rsp_t = imd_pkg::lmem_rsp_t,
+    parameter type issue_cmd_t = imd_pkg::issue_cmd_t,
+    parameter type wrsp_t = imd_pkg::wrsp_t
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -34,6 +36,16 @@ module imd_target
     output logic                          lmem_rsp_valid_o,
     input  logic                          lmem_rsp_ready_i,
     output lmem_rsp_t                     lmem_rsp_o,
+    output logic                          local_write_done_o,
+    // Barrier waits of this node, in local-queue order
+    input  logic                          wait_valid_i,
+    output logic                          wait_ready_o,
+    input  issue_cmd_t                    wait_i,
+    output logic                          done_valid_o,
+    input  logic                          done_ready_i,
+    output wrsp_t                         done_o,
+    output logic        [      Warps-1:0] wait_busy_o,
+    output logic        [      Warps-1:0] wait_start_o,
     // Responses toward the response router
     output logic                          rsp_valid_o,
     input  logic                          rsp_ready_i,
@@ -47,7 +59,6 @@ module imd_target
   localparam int unsigned GroupW = BankW - FlitPosW;
   localparam int unsigned RowW = WordOffsetW - BankW;
   localparam int unsigned Rows = bank_rows(Cfg);
-  localparam int unsigned RowAddrW = $clog2(Rows);
   localparam int unsigned CodeW = bank_word_bits(Cfg);
   localparam int unsigned Sources = 5;
   localparam int unsigned RspSources = 3;
@@ -77,8 +88,6 @@ module imd_target
 
   // Initialization sweep
   logic                                                                init_done;
-  logic         [            RowAddrW-1:0]                             sweep_row;
-  logic         [               CodeW-1:0]                             zero_code;
 
   // Ingress queues
   logic         [         ReqChannels-1:0]                             channel_push;
@@ -99,10 +108,13 @@ module imd_target
   logic         [$clog2(LocalDepth+1)-1:0]                             local_count;
   logic                                                                local_free;
   logic                                                                own_queue_valid;
+  logic                                                                own_peek;
   logic                                                                warp_load;
+  logic                                                                wait_load;
 
   // Flit heads: ordered, bulk, own
   logic         [          RspSources-1:0]                             flit_queue_valid;
+  logic         [          RspSources-1:0]                             flit_peek;
   req_flit_t    [          RspSources-1:0]                             flit_queue_flit;
   logic         [          RspSources-1:0]                             flit_pop;
   logic         [          RspSources-1:0]                             flit_slot_ready;
@@ -150,6 +162,14 @@ module imd_target
   logic                                                                lrsp_ready;
   logic         [               SlotW-1:0]                             lrsp_slot;
   logic                                                                lrsp_empty;
+
+  // Barrier waits
+  logic                                                                wait_busy;
+  logic                                                                wait_retire;
+  logic                                                                wait_op_valid;
+  aop_t                                                                wait_op;
+  logic                                                                wait_op_grant;
+  logic                                                                txbar_idle;
 
   // Response slots and acknowledgments
   logic         [          RspSources-1:0]                             source_rsp_valid;
@@ -202,48 +222,17 @@ module imd_target
   logic         [               Banks-1:0][       RowW-1:0]            bank_row;
   logic         [               Banks-1:0][      CodeW-1:0]            bank_wdata;
   logic         [               Banks-1:0][      CodeW-1:0]            bank_rdata;
-  logic         [               Banks-1:0]                             inject_bank;
-  logic                                                                inject;
   logic         [               Banks-1:0]                             plain_read;
-  logic         [               Banks-1:0]                             plain_read_q;
-  logic         [               Banks-1:0][       RowW-1:0]            read_row_q;
   logic         [               Banks-1:0][        SmW-1:0]            read_sm;
-  logic         [               Banks-1:0][        SmW-1:0]            read_sm_q;
-  logic         [               Banks-1:0][           31:0]            bank_data;
-  logic         [               Banks-1:0]                             bank_corrected;
   logic         [               Banks-1:0]                             bank_uncorrectable;
   logic         [               Banks-1:0][           31:0]            bank_clean;
+  logic         [      $clog2(2*Banks+1)-1:0]                          read_errors;
 
   // Errors
   err_event_t                                                          read_uncorrectable_event;
   err_event_t                                                          read_corrected_event;
   err_event_t                                                          chosen_event;
   int unsigned                                                         event_count;
-
-  // Sweep every row of every bank to zero with good check bits
-  if (Cfg.ecc) begin : g_zero_ecc
-    logic [EccWordW-1:0] code;
-    imd_secded_enc u_zero (
-        .data_i('0),
-        .code_o(code)
-    );
-    assign zero_code = CodeW'(code);
-  end else begin : g_zero_plain
-    assign zero_code = '0;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_done <= 1'b0;
-      sweep_row <= '0;
-    end else if (!init_done) begin
-      if (sweep_row == RowAddrW'(Rows - 1)) begin
-        init_done <= 1'b1;
-      end else begin
-        sweep_row <= sweep_row + 1'b1;
-      end
-    end
-  end
 
   assign init_done_o = init_done;
 
@@ -280,16 +269,22 @@ module imd_target
     end
   end
 
-  // Local queue in acceptance order; the local port goes first when both offer
+  // Local queue in acceptance order: the local port, then a wait, then an own-rank flit. Own-rank
+  // flits older than a wait are already queued, so the one offered with it is younger.
   assign lmem_req_ready_o = init_done && local_push_ready;
-  assign own_ready_o = init_done && local_push_ready && !lmem_req_valid_i;
-  assign local_push = (lmem_req_valid_i && lmem_req_ready_o) || (own_valid_i && own_ready_o);
+  assign wait_ready_o = init_done && local_push_ready && !lmem_req_valid_i;
+  assign own_ready_o = init_done && local_push_ready && !lmem_req_valid_i && !wait_valid_i;
+  assign local_push = (lmem_req_valid_i && lmem_req_ready_o) || (wait_valid_i && wait_ready_o)
+                      || (own_valid_i && own_ready_o);
 
   always_comb begin
     local_push_entry = '0;
     if (lmem_req_valid_i) begin
       local_push_entry.kind    = LocalWarp;
       local_push_entry.payload = PayloadW'(lmem_req_i);
+    end else if (wait_valid_i) begin
+      local_push_entry.kind    = LocalWait;
+      local_push_entry.payload = PayloadW'(wait_i);
     end else begin
       local_push_entry.kind    = LocalFlit;
       local_push_entry.payload = PayloadW'(own_flit_i);
@@ -312,16 +307,22 @@ module imd_target
   );
 
   // One local entry is served at a time, in order
-  assign local_free = (!flit_busy[OwnQueue] || flit_retire[OwnQueue]) && (!warp_busy || warp_retire);
-  assign own_queue_valid = init_done && local_valid && local_head.kind == LocalFlit && local_free;
+  assign local_free = (!flit_busy[OwnQueue] || flit_retire[OwnQueue]) && (!warp_busy || warp_retire)
+                      && (!wait_busy || wait_retire);
+  assign own_peek = init_done && local_valid && local_head.kind == LocalFlit;
+  assign own_queue_valid = own_peek && local_free;
   assign warp_load = init_done && local_valid && local_head.kind == LocalWarp && local_free
                      && lrsp_ready;
-  assign local_pop = flit_pop[OwnQueue] || warp_load;
+  assign wait_load = init_done && local_valid && local_head.kind == LocalWait && local_free;
+  assign local_pop = flit_pop[OwnQueue] || warp_load || wait_load;
 
   // Flit heads
   assign flit_queue_valid[OrderedQueue] = init_done && channel_valid[ChannelOrdered];
   assign flit_queue_valid[BulkQueue] = init_done && channel_valid[ChannelBulk];
   assign flit_queue_valid[OwnQueue] = own_queue_valid;
+  assign flit_peek[OrderedQueue] = flit_queue_valid[OrderedQueue];
+  assign flit_peek[BulkQueue] = flit_queue_valid[BulkQueue];
+  assign flit_peek[OwnQueue] = own_peek;
   assign flit_queue_flit[OrderedQueue] = channel_flit[ChannelOrdered];
   assign flit_queue_flit[BulkQueue] = channel_flit[ChannelBulk];
   assign flit_queue_flit[OwnQueue] = req_flit_t'(local_head.payload[$bits(req_flit_t)-1:0]);
@@ -340,6 +341,7 @@ module imd_target
         .live_i(node_cfg_i.live),
         .cluster_i(node_cfg_i.cluster),
         .queue_valid_i(flit_queue_valid[source]),
+        .peek_valid_i(flit_peek[source]),
         .queue_flit_i(flit_queue_flit[source]),
         .queue_pop_o(flit_pop[source]),
         .slot_ready_i(flit_slot_ready[source]),
@@ -467,6 +469,7 @@ module imd_target
       .ready_o(lrsp_ready),
       .alloc_slot_o(lrsp_slot),
       .alloc_i(warp_load),
+      .alloc_write_i(local_head.payload[$bits(lmem_req_t)-1]),
       .alloc_range_i(warp_range),
       .alloc_wait_i(warp_wait),
       .alloc_leader_i(warp_leader),
@@ -482,7 +485,36 @@ module imd_target
       .rsp_valid_o(lmem_rsp_valid_o),
       .rsp_ready_i(lmem_rsp_ready_i),
       .rsp_o(lmem_rsp_o),
+      .write_done_o(local_write_done_o),
       .empty_o(lrsp_empty)
+  );
+
+  // Barrier waits and wakes
+  imd_txbar #(
+      .Cfg(Cfg),
+      .issue_cmd_t(issue_cmd_t),
+      .wrsp_t(wrsp_t),
+      .aop_t(aop_t),
+      .adone_t(adone_t)
+  ) u_txbar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .node_id_i(node_id_i),
+      .load_i(wait_load),
+      .cmd_i(issue_cmd_t'(local_head.payload[$bits(issue_cmd_t)-1:0])),
+      .busy_o(wait_busy),
+      .retire_o(wait_retire),
+      .op_valid_o(wait_op_valid),
+      .op_o(wait_op),
+      .op_grant_i(wait_op_grant),
+      .done_valid_i(done_valid),
+      .done_i(done),
+      .done_valid_o(done_valid_o),
+      .done_ready_i(done_ready_i),
+      .done_o(done_o),
+      .wait_busy_o(wait_busy_o),
+      .wait_start_o(wait_start_o),
+      .idle_o(txbar_idle)
   );
 
   // Scrub queue; a full queue drops the scrub, and the word is corrected again on its next read
@@ -515,14 +547,15 @@ module imd_target
   assign op_valid[OrderedQueue] = flit_op_valid[OrderedQueue];
   assign op_valid[BulkQueue] = flit_op_valid[BulkQueue];
   assign op_valid[OwnQueue] = flit_op_valid[OwnQueue];
-  assign op_valid[LocalLanes] = warp_op_valid;
+  assign op_valid[LocalLanes] = warp_op_valid || wait_op_valid;
   assign op_valid[Scrub] = scrub_valid;
   assign op_offer[OrderedQueue] = flit_op[OrderedQueue];
   assign op_offer[BulkQueue] = flit_op[BulkQueue];
   assign op_offer[OwnQueue] = flit_op[OwnQueue];
-  assign op_offer[LocalLanes] = warp_op;
+  assign op_offer[LocalLanes] = wait_busy ? wait_op : warp_op;
   assign op_offer[Scrub] = scrub_op;
-  assign warp_op_grant = op_grant[LocalLanes];
+  assign warp_op_grant = op_grant[LocalLanes] && !wait_busy;
+  assign wait_op_grant = op_grant[LocalLanes] && wait_busy;
 
   // The local requester is whichever of the own-rank flit and the warp is loaded
   always_comb begin
@@ -600,7 +633,7 @@ module imd_target
       .idle_o(atomic_idle)
   );
 
-  // Drive the bank ports: sweep, write-back, operation read, then plain grants
+  // Drive the bank ports: write-back, operation read, then plain grants
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
       bank_req[bank]   = 1'b0;
@@ -609,12 +642,7 @@ module imd_target
       bank_wdata[bank] = '0;
       plain_read[bank] = 1'b0;
       read_sm[bank]    = node_id_i;
-      if (!init_done) begin
-        bank_req[bank]   = 1'b1;
-        bank_write[bank] = 1'b1;
-        bank_row[bank]   = RowW'(sweep_row);
-        bank_wdata[bank] = zero_code;
-      end else if (wb_banks[bank]) begin
+      if (wb_banks[bank]) begin
         bank_req[bank]   = 1'b1;
         bank_write[bank] = 1'b1;
         bank_row[bank]   = RowW'(wb_pair >> (BankW - 1));
@@ -644,103 +672,29 @@ module imd_target
     end
   end
 
-  // Flip data bits of the lowest bank written in the first write cycle after an arm
-  always_comb begin
-    inject_bank = '0;
-    for (int bank = Banks - 1; bank >= 0; bank--) begin
-      if (bank_req[bank] && bank_write[bank]) begin
-        inject_bank = '0;
-        inject_bank[bank] = 1'b1;
-      end
-    end
-  end
-
-  // The control unit drops the arm one cycle after the pulse, so skip that cycle
-  assign inject = init_done && ecc_inject_i.armed && !ecc_inject_taken_o && (inject_bank != '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_inject_taken_o <= 1'b0;
-    end else begin
-      ecc_inject_taken_o <= inject;
-    end
-  end
-
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    logic [CodeW-1:0] wdata;
-    logic [CodeW-1:0] flip;
-
-    // Without ECC an injection is acknowledged and leaves the data alone
-    assign flip = (Cfg.ecc && inject && inject_bank[bank])
-                  ? CodeW'(ecc_inject_i.double_bit ? 2'b11 : 2'b01) : '0;
-    assign wdata = bank_wdata[bank] ^ flip;
-
-    imd_sram_1rw #(
-        .Depth(Rows),
-        .Width(CodeW)
-    ) u_sram (
-        .clk(clk),
-        .req_i(bank_req[bank]),
-        .write_i(bank_write[bank]),
-        .addr_i(RowAddrW'(bank_row[bank])),
-        .wdata_i(wdata),
-        .rdata_o(bank_rdata[bank])
-    );
-
-    // Decode plain reads one cycle later
-    if (Cfg.ecc) begin : g_ecc
-      logic [EccWordW-1:0] code;
-      assign code = EccWordW'(bank_rdata[bank]);
-      imd_secded_dec u_decode (
-          .code_i(code),
-          .data_o(bank_data[bank]),
-          .corrected_o(bank_corrected[bank]),
-          .uncorrectable_o(bank_uncorrectable[bank])
-      );
-    end else begin : g_plain
-      assign bank_data[bank] = 32'(bank_rdata[bank]);
-      assign bank_corrected[bank] = 1'b0;
-      assign bank_uncorrectable[bank] = 1'b0;
-    end
-
-    // Return zero for a word that could not be corrected
-    assign bank_clean[bank] = bank_uncorrectable[bank] ? '0 : bank_data[bank];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      plain_read_q <= '0;
-    end else begin
-      plain_read_q <= plain_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    read_row_q <= bank_row;
-    read_sm_q  <= read_sm;
-  end
-
-  // Log read errors and queue a scrub of the lowest corrected word
-  always_comb begin
-    read_uncorrectable_event = '0;
-    read_corrected_event     = '0;
-    scrub_push_word          = '0;
-    for (int bank = Banks - 1; bank >= 0; bank--) begin
-      if (plain_read_q[bank] && bank_uncorrectable[bank]) begin
-        read_uncorrectable_event.valid  = 1'b1;
-        read_uncorrectable_event.kind   = ErrUncorrected;
-        read_uncorrectable_event.source = read_sm_q[bank];
-        read_uncorrectable_event.offset = OffsetW'({read_row_q[bank], BankW'(bank), 2'b00});
-      end
-      if (plain_read_q[bank] && bank_corrected[bank]) begin
-        read_corrected_event.valid = 1'b1;
-        read_corrected_event.kind = ErrCorrected;
-        read_corrected_event.source = read_sm_q[bank];
-        read_corrected_event.offset = OffsetW'({read_row_q[bank], BankW'(bank), 2'b00});
-        scrub_push_word = WordOffsetW'({read_row_q[bank], BankW'(bank)});
-      end
-    end
-  end
+  // Banks, sweep, injection and read decoding
+  imd_target_banks #(
+      .Cfg(Cfg)
+  ) u_banks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ecc_inject_i(ecc_inject_i),
+      .ecc_inject_taken_o(ecc_inject_taken_o),
+      .init_done_o(init_done),
+      .req_i(bank_req),
+      .write_i(bank_write),
+      .row_i(bank_row),
+      .wdata_i(bank_wdata),
+      .plain_read_i(plain_read),
+      .read_sm_i(read_sm),
+      .rdata_o(bank_rdata),
+      .data_o(bank_clean),
+      .poison_o(bank_uncorrectable),
+      .uncorrectable_o(read_uncorrectable_event),
+      .corrected_o(read_corrected_event),
+      .scrub_word_o(scrub_push_word),
+      .read_errors_o(read_errors)
+  );
 
   assign scrub_push = read_corrected_event.valid && scrub_push_ready;
 
@@ -766,8 +720,7 @@ module imd_target
 
   // Count every event of the cycle, so the log learns how many went unreported
   always_comb begin
-    event_count = $countones(plain_read_q & bank_uncorrectable) + $countones(
-        plain_read_q & bank_corrected) + int'(atomic_event.valid) + int'(atomic_event.second) +
+    event_count = int'(read_errors) + int'(atomic_event.valid) + int'(atomic_event.second) +
         int'(flit_reject[OrderedQueue].valid) + int'(flit_reject[BulkQueue].valid) +
         int'(flit_reject[OwnQueue].valid) + int'(warp_reject.valid);
   end
@@ -848,7 +801,7 @@ module imd_target
   assign idle_o = init_done && channel_count[ChannelOrdered] == '0
                   && channel_count[ChannelBulk] == '0 && local_count == '0
                   && flit_busy == '0 && !warp_busy && source_empty == '1 && lrsp_empty
-                  && atomic_idle && scrub_count == '0;
+                  && atomic_idle && scrub_count == '0 && txbar_idle;
 
 `ifndef SYNTHESIS
   ingress_no_overflow_a :
@@ -864,9 +817,11 @@ module imd_target
                    and (net_credit_o[ChannelBulk] |-> credit_outstanding[ChannelBulk] != '0));
   no_port_before_sweep_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !init_done |-> !own_ready_o && !lmem_req_ready_o && channel_pop == '0);
+                   !init_done |-> !own_ready_o && !lmem_req_ready_o && !wait_ready_o
+                                  && channel_pop == '0);
   one_local_entry_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(flit_busy[OwnQueue] && warp_busy));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $onehot0({flit_busy[OwnQueue], warp_busy, wait_busy}));
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_checks
     no_access_out_of_range_a :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -20,6 +20,7 @@ module imd_target_flit
     input  logic         [ClusterIdW-1:0]            cluster_i,
     // Queue
     input  logic                                     queue_valid_i,
+    input  logic                                     peek_valid_i,
     input  req_flit_t                                queue_flit_i,
     output logic                                     queue_pop_o,
     // Response slot, or acknowledgment space on the bulk channel
@@ -56,7 +57,11 @@ module imd_target_flit
 );
 
   localparam int unsigned Sectors = Cfg.smem_kib * 1024 / FlitBytes;
+  localparam int unsigned Barriers = Sectors * FlitBytes / 8;
   localparam int unsigned InflightW = 3;
+  localparam int unsigned FlitBytesW = $clog2(FlitBytes + 1);
+  localparam int unsigned RunBytesW = FlitBytesW + 2;
+  localparam int unsigned RunFlits = 4;
 
   // Head register
   logic                                 head_valid;
@@ -69,6 +74,13 @@ module imd_target_flit
   logic      [FlitWords-1:0]            head_ops;
   logic      [    SlotW-1:0]            head_slot;
   logic      [InflightW-1:0]            inflight;
+  logic                                 head_barrier;
+  logic                                 head_count;
+  logic      [FlitBytesW-1:0]           head_bytes;
+
+  // Byte counts combined over a run of flits for one barrier
+  logic      [RunBytesW-1:0]            run_bytes;
+  logic      [1:0]                      run_flits;
 
   // Decode of the queue head
   logic                                 live_ok;
@@ -87,6 +99,9 @@ module imd_target_flit
   logic      [FlitWords-1:0]            load_plain;
   logic      [FlitWords-1:0]            load_pair;
   logic      [FlitWords-1:0]            load_ops;
+  logic                                 load_barrier;
+  logic                                 load_count;
+  logic      [FlitBytesW-1:0]           load_bytes;
   logic                                 needs_slot;
   logic                                 load;
 
@@ -100,15 +115,22 @@ module imd_target_flit
   logic      [InflightW-1:0]            inflight_next;
   logic      [   GroupW-1:0]            group;
   logic      [FlitWords-1:0][CodeW-1:0] word_code;
+  logic                                 next_joins;
+  logic                                 join_run;
+  logic                                 barrier_offer;
+  logic                                 barrier_granted;
+  aop_t                                 word_op;
+  aop_t                                 barrier_op;
 
   // Check the flit
   assign live_ok = live_i && queue_flit_i.cluster == cluster_i;
-  assign range_ok = int'(queue_flit_i.sector) < Sectors;
+  assign range_ok = int'(queue_flit_i.sector) < Sectors
+                    && (!queue_flit_i.txbar_en || int'(queue_flit_i.txbar) < Barriers);
   assign load_atomic = queue_flit_i.op == ReqAtomic;
   assign fp_refused = load_atomic && amo_is_fp(
       queue_flit_i.amo
   ) && (!Cfg.fpamo || queue_flit_i.wide);
-  assign op_refused = queue_flit_i.op inside {ReqTxbarExpect, ReqTxbarArrive, ReqTxbarWait};
+  assign op_refused = queue_flit_i.op == ReqTxbarWait;
 
   always_comb begin
     load_status = StOk;
@@ -116,17 +138,22 @@ module imd_target_flit
       load_status = StExited;
     end else if (!range_ok) begin
       load_status = StRange;
-    end else if (fp_refused || op_refused || queue_flit_i.txbar_en) begin
+    end else if (fp_refused || op_refused) begin
       load_status = StUnsupported;
     end
   end
 
-  // Barrier updates carried by a store are refused, but the store's data is still written
   assign access = live_ok && range_ok && !fp_refused && !op_refused;
   assign load_read = queue_flit_i.op == ReqLoad;
   assign load_write = queue_flit_i.op inside {ReqStore, ReqBulk};
   assign load_cas = load_atomic && queue_flit_i.amo == AmoCas;
   assign load_half = |queue_flit_i.byte_en[FlitBytes-1:FlitBytes/2];
+
+  // Barrier updates: stores and bulk data count their bytes, expect and arrive count an arrival
+  assign load_count = load_write && queue_flit_i.txbar_en;
+  assign load_barrier = access && (load_count
+                                   || queue_flit_i.op inside {ReqTxbarExpect, ReqTxbarArrive});
+  assign load_bytes = FlitBytesW'($countones(queue_flit_i.byte_en));
 
   // Sort the words into plain accesses and pipeline operations
   always_comb begin
@@ -179,25 +206,38 @@ module imd_target_flit
     slot_head_o.copy = queue_flit_i.copy;
     slot_head_o.byte_en = load_read ? queue_flit_i.byte_en : '0;
     slot_head_o.wait_words = (load_read ? load_plain : '0) | load_ops;
+    slot_head_o.hold = load_barrier;
   end
 
   // Load and advance the head
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_valid <= 1'b0;
-      head_plain <= '0;
-      head_ops   <= '0;
-      inflight   <= '0;
+      head_valid   <= 1'b0;
+      head_plain   <= '0;
+      head_ops     <= '0;
+      head_barrier <= 1'b0;
+      inflight     <= '0;
+      run_bytes    <= '0;
+      run_flits    <= '0;
     end else begin
       inflight <= inflight_next;
       if (load) begin
-        head_valid <= 1'b1;
-        head_plain <= load_plain;
-        head_ops   <= load_ops;
+        head_valid   <= 1'b1;
+        head_plain   <= load_plain;
+        head_ops     <= load_ops;
+        head_barrier <= load_barrier;
       end else begin
-        head_valid <= head_valid && !retire_o;
-        head_plain <= plain_next;
-        head_ops   <= ops_next;
+        head_valid   <= head_valid && !retire_o;
+        head_plain   <= plain_next;
+        head_ops     <= ops_next;
+        head_barrier <= head_barrier && !retire_o;
+      end
+      if (retire_o && join_run) begin
+        run_bytes <= run_bytes + RunBytesW'(head_bytes);
+        run_flits <= run_flits + 1'b1;
+      end else if (barrier_granted) begin
+        run_bytes <= '0;
+        run_flits <= '0;
       end
     end
   end
@@ -210,6 +250,8 @@ module imd_target_flit
       head_write  <= load_write;
       head_pair   <= load_pair;
       head_slot   <= slot_index_i;
+      head_count  <= load_count;
+      head_bytes  <= load_bytes;
     end
   end
 
@@ -284,42 +326,75 @@ module imd_target_flit
     data          = {FlitBits'(0), head_flit.data};
     position      = {1'b0, op_position, 5'b0};
     half_position = {2'b0, op_position[1:0], 5'b0};
-    op_o          = '0;
-    op_o.kind     = head_write ? AopMerge : AopAmo;
-    op_o.amo      = head_flit.amo;
-    op_o.wide     = head_flit.wide && !head_write;
-    op_o.pair     = PairW'({head_flit.sector, op_position[FlitPosW-1:1]});
-    op_o.words    = op_o.wide ? 2'b11 : (op_position[0] ? 2'b10 : 2'b01);
-    op_o.source   = Source;
-    op_o.sm       = head_flit.source;
-    op_o.slot     = head_slot;
-    op_o.lane     = LaneW'(op_position);
-    op_o.byte_en  = head_flit.byte_en[4*op_position+:4];
+    word_op         = '0;
+    word_op.kind    = head_write ? AopMerge : AopAmo;
+    word_op.amo     = head_flit.amo;
+    word_op.wide    = head_flit.wide && !head_write;
+    word_op.pair    = PairW'({head_flit.sector, op_position[FlitPosW-1:1]});
+    word_op.words   = word_op.wide ? 2'b11 : (op_position[0] ? 2'b10 : 2'b01);
+    word_op.source  = Source;
+    word_op.sm      = head_flit.source;
+    word_op.slot    = head_slot;
+    word_op.lane    = LaneW'(op_position);
+    word_op.byte_en = head_flit.byte_en[4*op_position+:4];
     if (head_flit.amo == AmoCas && !head_write) begin
-      op_o.operand = data[half_position+:64];
-      op_o.swap    = data[9'(FlitBits/2)+half_position+:64];
+      word_op.operand = data[half_position+:64];
+      word_op.swap    = data[9'(FlitBits/2)+half_position+:64];
     end else begin
-      op_o.operand = data[position+:64];
+      word_op.operand = data[position+:64];
     end
-    if (!op_o.wide) begin
-      op_o.operand[63:32] = '0;
-      op_o.swap[63:32]    = '0;
+    if (!word_op.wide) begin
+      word_op.operand[63:32] = '0;
+      word_op.swap[63:32]    = '0;
     end
   end
 
-  assign op_valid_o = head_valid && (head_ops != '0);
+  // Let the next flit for the same barrier carry this flit's bytes, up to the end of a packet
+  assign next_joins = peek_valid_i && (!needs_slot || slot_ready_i) && load_status == StOk
+                      && load_barrier && load_count && queue_flit_i.op == head_flit.op
+                      && queue_flit_i.txbar == head_flit.txbar;
+  assign join_run = head_barrier && head_count && next_joins && run_flits != 2'(RunFlits - 1)
+                    && head_flit.sector[1:0] != 2'b11 && !head_flit.copy_last;
+
+  // Update the barrier once the data is written and no later flit takes the count on
+  assign barrier_offer = head_valid && head_barrier && head_plain == '0 && head_ops == '0
+                         && !join_run;
+  assign barrier_granted = op_grant_i && barrier_offer;
+
+  always_comb begin
+    logic [31:0] expected;
+    expected                   = head_flit.data[64*head_flit.txbar[1:0]+:32];
+    barrier_op                 = '0;
+    barrier_op.kind            = AopTxbar;
+    barrier_op.amo             = AmoAdd;
+    barrier_op.wide            = 1'b1;
+    barrier_op.pair            = PairW'(head_flit.txbar);
+    barrier_op.words           = 2'b11;
+    barrier_op.source          = Source;
+    barrier_op.sm              = head_flit.source;
+    barrier_op.slot            = head_slot;
+    barrier_op.lane            = LaneW'({head_flit.txbar[1:0], 1'b0});
+    barrier_op.byte_en         = 4'hf;
+    barrier_op.operand[31:0]   = head_count ? -32'(run_bytes + RunBytesW'(head_bytes))
+                                 : ((head_flit.op == ReqTxbarExpect) ? expected : '0);
+    barrier_op.operand[47:32]  = head_count ? 16'h0 : 16'h1;
+  end
+
+  assign op_o = (head_ops != '0) ? word_op : barrier_op;
+  assign op_valid_o = head_valid && (head_ops != '0 || barrier_offer);
 
   // Retire once every word is granted; a bulk flit also waits for its merges to be written
   assign plain_next = head_plain & ~granted_words;
   assign ops_next = head_ops & ~(op_grant_i ? op_onehot : '0);
   assign inflight_next = inflight + InflightW'(op_grant_i) - InflightW'(op_done_i);
   assign retire_o = head_valid && plain_next == '0 && ops_next == '0
+                    && (!head_barrier || barrier_granted || join_run)
                     && (Source != SrcBulk || inflight_next == '0);
 
   // Header fields used only when the flit is loaded
   logic unused_head_fields;
-  assign unused_head_fields = ^{head_flit.dest, head_flit.cluster, head_flit.op, head_flit.tag,
-                                head_flit.epoch, head_flit.txbar_en, head_flit.txbar};
+  assign unused_head_fields = ^{head_flit.dest, head_flit.cluster, head_flit.tag,
+                                head_flit.epoch, head_flit.txbar_en};
 
   assign read_valid_o = head_valid && head_read && (granted_words != '0);
   assign read_words_o = head_read ? granted_words : '0;
@@ -366,6 +441,12 @@ module imd_target_flit
                    queue_valid_i && queue_flit_i.op == ReqAtomic && queue_flit_i.amo == AmoCas
                    |-> !(|queue_flit_i.byte_en[FlitBytes-1:FlitBytes/2]
                          && |queue_flit_i.byte_en[FlitBytes/2-1:0]));
+  run_only_ahead_of_its_flit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   run_flits != '0 |-> head_valid && head_barrier && head_count);
+  barrier_after_data_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   barrier_granted |-> head_plain == '0 && head_ops == '0);
   bulk_channel_op_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    queue_valid_i |-> (Source == SrcBulk) == (queue_flit_i.op == ReqBulk));

@@ -16,6 +16,7 @@ module imd_target_lrsp
     output logic                             ready_o,
     output logic      [SlotW-1:0]            alloc_slot_o,
     input  logic                             alloc_i,
+    input  logic                             alloc_write_i,
     input  logic      [Lanes-1:0]            alloc_range_i,
     input  logic      [Lanes-1:0]            alloc_wait_i,
     input  logic      [Lanes-1:0][LaneW-1:0] alloc_leader_i,
@@ -35,37 +36,37 @@ module imd_target_lrsp
     output logic                             rsp_valid_o,
     input  logic                             rsp_ready_i,
     output lmem_rsp_t                        rsp_o,
+    // One pulse per write once all its words are written, in order
+    output logic                             write_done_o,
     output logic                             empty_o
 );
 
   localparam int unsigned Slots = LocalSlots;
-  localparam int unsigned CountW = $clog2(Slots + 1);
 
   // Slot state
-  logic [ Slots-1:0]                       busy;
-  logic [ Slots-1:0]                       retired;
-  logic [ Slots-1:0][Lanes-1:0]            waiting;
-  logic [ Slots-1:0][Lanes-1:0]            range_err;
-  logic [ Slots-1:0][Lanes-1:0]            poison;
-  logic [ Slots-1:0][Lanes-1:0][     31:0] data;
-  logic [ Slots-1:0][Lanes-1:0][LaneW-1:0] leader;
-  logic [ SlotW-1:0]                       alloc_ptr;
-  logic [ SlotW-1:0]                       drain_ptr;
-  logic [CountW-1:0]                       count;
-  logic                                    pop;
+  logic [Slots-1:0]                       busy;
+  logic [Slots-1:0][Lanes-1:0]            waiting;
+  logic [Slots-1:0][Lanes-1:0]            clear;
+  logic [Slots-1:0]                       write;
+  logic [Slots-1:0][Lanes-1:0]            range_err;
+  logic [Slots-1:0][Lanes-1:0]            poison;
+  logic [Slots-1:0][Lanes-1:0][     31:0] data;
+  logic [Slots-1:0][Lanes-1:0][LaneW-1:0] leader;
+  logic [SlotW-1:0]                       alloc_ptr;
+  logic [SlotW-1:0]                       drain_ptr;
+  logic                                   report;
+  logic [SlotW-1:0]                       report_slot;
+  logic                                   pop;
 
   // Read return registered for one cycle
-  logic                                    capture_valid;
-  logic [ Lanes-1:0]                       capture_lanes;
-  logic [ Lanes-1:0][BankW-1:0]            capture_banks;
-  logic [ SlotW-1:0]                       capture_slot;
-  logic                                    done_here;
+  logic                                   capture_valid;
+  logic [Lanes-1:0]                       capture_lanes;
+  logic [Lanes-1:0][BankW-1:0]            capture_banks;
+  logic [SlotW-1:0]                       capture_slot;
+  logic                                   done_here;
 
-  // A slot drained this cycle can be allocated again at once
-  assign ready_o = (count != CountW'(Slots)) || pop;
   assign alloc_slot_o = alloc_ptr;
-  assign empty_o = (count == '0);
-  assign done_here = done_valid_i && done_i.source == SrcLocal;
+  assign done_here = done_valid_i && done_i.source == SrcLocal && done_i.kind == AopMerge;
   assign pop = rsp_valid_o && rsp_ready_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -84,42 +85,48 @@ module imd_target_lrsp
     end
   end
 
-  // Allocate, fill and drain in order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy      <= '0;
-      retired   <= '0;
-      waiting   <= '0;
-      alloc_ptr <= '0;
-      drain_ptr <= '0;
-      count     <= '0;
-    end else begin
-      if (pop) begin
-        busy[drain_ptr] <= 1'b0;
-        drain_ptr       <= (drain_ptr == SlotW'(Slots - 1)) ? '0 : drain_ptr + 1'b1;
+  // Clear returned lanes and completed merges
+  always_comb begin
+    clear = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (capture_valid && capture_slot == SlotW'(slot)) begin
+        clear[slot] = capture_lanes;
       end
-      if (alloc_i) begin
-        busy[alloc_ptr]    <= 1'b1;
-        retired[alloc_ptr] <= 1'b0;
-        waiting[alloc_ptr] <= alloc_wait_i;
-        alloc_ptr          <= (alloc_ptr == SlotW'(Slots - 1)) ? '0 : alloc_ptr + 1'b1;
+      if (done_here && done_i.slot == SlotW'(slot)) begin
+        clear[slot][done_i.lane] = 1'b1;
       end
-      if (retire_i) begin
-        retired[retire_slot_i] <= 1'b1;
-      end
-      if (capture_valid) begin
-        waiting[capture_slot] <= waiting[capture_slot] & ~capture_lanes;
-      end
-      if (done_here) begin
-        waiting[done_i.slot][done_i.lane] <= 1'b0;
-      end
-      count <= count + CountW'(alloc_i) - CountW'(pop);
     end
   end
+
+  imd_slot_ring #(
+      .Slots(Slots),
+      .Words(Lanes)
+  ) u_ring (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready_o(ready_o),
+      .alloc_slot_o(alloc_ptr),
+      .alloc_i(alloc_i),
+      .alloc_wait_i(alloc_wait_i),
+      .retire_i(retire_i),
+      .retire_slot_i(retire_slot_i),
+      .clear_i(clear),
+      .busy_o(busy),
+      .waiting_o(waiting),
+      .report_o(report),
+      .report_slot_o(report_slot),
+      .drain_valid_o(rsp_valid_o),
+      .drain_slot_o(drain_ptr),
+      .pop_i(pop),
+      .empty_o(empty_o)
+  );
+
+  assign write_done_o = report && write[report_slot];
 
   // Data and poison need no reset; allocation clears them
   always_ff @(posedge clk) begin
     if (alloc_i) begin
+      write[alloc_ptr]     <= alloc_write_i;
       range_err[alloc_ptr] <= alloc_range_i;
       poison[alloc_ptr]    <= '0;
       data[alloc_ptr]      <= '0;
@@ -145,10 +152,8 @@ module imd_target_lrsp
 
   // A merge completion carries no data
   logic unused_done_fields;
-  assign unused_done_fields = ^{done_i.kind, done_i.wide, done_i.words, done_i.old};
-
-  // Answer in order once complete
-  assign rsp_valid_o = busy[drain_ptr] && retired[drain_ptr] && waiting[drain_ptr] == '0;
+  assign unused_done_fields = ^{done_i.wide, done_i.words, done_i.old, done_i.pair, done_i.flip,
+                                 done_i.warp};
 
   always_comb begin
     rsp_o           = '0;
@@ -158,14 +163,8 @@ module imd_target_lrsp
   end
 
 `ifndef SYNTHESIS
-  no_alloc_when_full_a :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_i |-> ready_o);
-  retire_busy_slot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) retire_i |-> busy[retire_slot_i]);
   capture_busy_slot_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   capture_valid |-> busy[capture_slot]
-                                     && (waiting[capture_slot] & capture_lanes) == capture_lanes);
+  assert property (@(posedge clk) disable iff (!rst_n) capture_valid |-> busy[capture_slot]);
   done_busy_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    done_here |-> busy[done_i.slot] && waiting[done_i.slot][done_i.lane]);

@@ -24,11 +24,16 @@ package imd_target_pkg;
   } src_e;
 
   // Atomic-pipeline operation kinds
-  typedef enum logic [1:0] {
-    AopAmo   = 2'd0,
-    AopMerge = 2'd1,
-    AopScrub = 2'd2
+  typedef enum logic [2:0] {
+    AopAmo   = 3'd0,
+    AopMerge = 3'd1,
+    AopScrub = 3'd2,
+    AopTxbar = 3'd3,
+    AopWait  = 3'd4
   } aop_kind_e;
+
+  // Phase bit of a barrier word
+  localparam int unsigned BarrierPhase = 63;
 
   // One lane operation entering the atomic pipeline
   typedef struct packed {
@@ -44,6 +49,7 @@ package imd_target_pkg;
     logic [SmW-1:0]   sm;
     logic [SlotW-1:0] slot;
     logic [LaneW-1:0] lane;
+    logic [WarpW-1:0] warp;
   } aop_t;
 
   // Completion of an operation at write-back
@@ -56,6 +62,9 @@ package imd_target_pkg;
     logic [LaneW-1:0] lane;
     logic             poison;
     logic [63:0]      old;
+    logic [PairW-1:0] pair;
+    logic             flip;
+    logic [WarpW-1:0] warp;
   } adone_t;
 
   // Occupancy of one atomic-pipeline stage
@@ -76,6 +85,7 @@ package imd_target_pkg;
     logic [CopyW-1:0]     copy;
     logic [FlitBytes-1:0] byte_en;
     logic [FlitWords-1:0] wait_words;
+    logic                 hold;
   } rsp_head_t;
 
   // Bulk flit leaving the bulk head
@@ -100,7 +110,8 @@ package imd_target_pkg;
   // Kinds of entries in the local queue, in acceptance order
   typedef enum logic [1:0] {
     LocalWarp = 2'd0,
-    LocalFlit = 2'd1
+    LocalFlit = 2'd1,
+    LocalWait = 2'd2
   } local_kind_e;
 
 endpackage

@@ -41,18 +41,18 @@ module imd_target_rsp
 );
 
   localparam int unsigned Slots = RspSlots;
-  localparam int unsigned CountW = $clog2(Slots + 1);
+  localparam int unsigned Hold = FlitWords;
 
-  // Slot state
+  // Slot state; the word above the flit's words holds the response for its barrier update
   logic      [    Slots-1:0]                      busy;
-  logic      [    Slots-1:0]                      retired;
-  logic      [    Slots-1:0][FlitWords-1:0]       waiting;
+  logic      [    Slots-1:0][  FlitWords:0]       waiting;
+  logic      [    Slots-1:0][  FlitWords:0]       clear;
   rsp_head_t [    Slots-1:0]                      head;
   logic      [    Slots-1:0][FlitWords-1:0][31:0] data;
   logic      [    Slots-1:0][FlitWords-1:0]       poison;
-  logic      [    SlotW-1:0]                      alloc_ptr;
   logic      [    SlotW-1:0]                      drain_ptr;
-  logic      [   CountW-1:0]                      count;
+  logic                                           report;
+  logic      [    SlotW-1:0]                      report_slot;
 
   // Read return registered for one cycle
   logic                                           capture_valid;
@@ -60,12 +60,11 @@ module imd_target_rsp
   logic      [   GroupW-1:0]                      capture_group;
   logic      [    SlotW-1:0]                      capture_slot;
   logic                                           done_here;
+  logic                                           barrier_here;
 
-  // A slot drained this cycle can be allocated again at once
-  assign ready_o = (count != CountW'(Slots)) || rsp_pop_i;
-  assign alloc_slot_o = alloc_ptr;
-  assign empty_o = (count == '0);
-  assign done_here = done_valid_i && done_i.source == Source;
+  assign done_here = done_valid_i && done_i.source == Source
+                     && done_i.kind inside {AopAmo, AopMerge};
+  assign barrier_here = done_valid_i && done_i.source == Source && done_i.kind == AopTxbar;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,45 +82,55 @@ module imd_target_rsp
     end
   end
 
-  // Allocate, fill and drain in order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy      <= '0;
-      retired   <= '0;
-      waiting   <= '0;
-      alloc_ptr <= '0;
-      drain_ptr <= '0;
-      count     <= '0;
-    end else begin
-      if (rsp_pop_i) begin
-        busy[drain_ptr] <= 1'b0;
-        drain_ptr       <= (drain_ptr == SlotW'(Slots - 1)) ? '0 : drain_ptr + 1'b1;
+  // Clear returned words, and release every held slot up to the one whose update completed
+  always_comb begin
+    clear = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (capture_valid && capture_slot == SlotW'(slot)) begin
+        clear[slot][FlitWords-1:0] = capture_words;
       end
-      if (alloc_i) begin
-        busy[alloc_ptr]    <= 1'b1;
-        retired[alloc_ptr] <= 1'b0;
-        waiting[alloc_ptr] <= alloc_head_i.wait_words;
-        alloc_ptr          <= (alloc_ptr == SlotW'(Slots - 1)) ? '0 : alloc_ptr + 1'b1;
+      if (done_here && done_i.slot == SlotW'(slot)) begin
+        clear[slot][{1'b0, done_i.lane[FlitPosW-1:0]}] = 1'b1;
       end
-      if (retire_i) begin
-        retired[retire_slot_i] <= 1'b1;
+      if (barrier_here && SlotW'(SlotW'(slot) - drain_ptr) <= SlotW'(done_i.slot - drain_ptr)) begin
+        clear[slot][Hold] = waiting[slot][Hold];
       end
-      if (capture_valid) begin
-        waiting[capture_slot] <= waiting[capture_slot] & ~capture_words;
-      end
-      if (done_here) begin
-        waiting[done_i.slot][done_i.lane[FlitPosW-1:0]] <= 1'b0;
-      end
-      count <= count + CountW'(alloc_i) - CountW'(rsp_pop_i);
     end
   end
+
+  imd_slot_ring #(
+      .Slots(Slots),
+      .Words(FlitWords + 1)
+  ) u_ring (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready_o(ready_o),
+      .alloc_slot_o(alloc_slot_o),
+      .alloc_i(alloc_i),
+      .alloc_wait_i({alloc_head_i.hold, alloc_head_i.wait_words}),
+      .retire_i(retire_i),
+      .retire_slot_i(retire_slot_i),
+      .clear_i(clear),
+      .busy_o(busy),
+      .waiting_o(waiting),
+      .report_o(report),
+      .report_slot_o(report_slot),
+      .drain_valid_o(rsp_valid_o),
+      .drain_slot_o(drain_ptr),
+      .pop_i(rsp_pop_i),
+      .empty_o(empty_o)
+  );
+
+  // Flit responses need no completion report
+  logic unused_report;
+  assign unused_report = report ^ ^report_slot;
 
   // Data and poison need no reset; allocation clears them
   always_ff @(posedge clk) begin
     if (alloc_i) begin
-      head[alloc_ptr]   <= alloc_head_i;
-      data[alloc_ptr]   <= '0;
-      poison[alloc_ptr] <= '0;
+      head[alloc_slot_o]   <= alloc_head_i;
+      data[alloc_slot_o]   <= '0;
+      poison[alloc_slot_o] <= '0;
     end
     if (capture_valid) begin
       for (int word = 0; word < FlitWords; word++) begin
@@ -137,7 +146,8 @@ module imd_target_rsp
         end
       end
     end
-    if (done_here) begin
+    // A barrier update only adds its poison to the words of the flit that carried it
+    if (done_here || (barrier_here && done_i.poison)) begin
       logic [FlitPosW-1:0] position;
       position = done_i.lane[FlitPosW-1:0];
       if (done_i.kind == AopAmo) begin
@@ -154,10 +164,7 @@ module imd_target_rsp
   end
 
   logic unused_done_words;
-  assign unused_done_words = ^done_i.words;
-
-  // Present the oldest slot once it is complete
-  assign rsp_valid_o = busy[drain_ptr] && retired[drain_ptr] && waiting[drain_ptr] == '0;
+  assign unused_done_words = ^{done_i.words, done_i.pair, done_i.flip, done_i.warp};
 
   always_comb begin
     rsp_flit_o        = '0;
@@ -173,22 +180,15 @@ module imd_target_rsp
   end
 
 `ifndef SYNTHESIS
-  no_alloc_when_full_a :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_i |-> ready_o);
-  alloc_free_slot_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   alloc_i |-> !busy[alloc_ptr] || (rsp_pop_i && drain_ptr == alloc_ptr));
-  pop_only_valid_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_pop_i |-> rsp_valid_o);
-  retire_busy_slot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) retire_i |-> busy[retire_slot_i]);
   capture_busy_slot_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   capture_valid |-> busy[capture_slot]
-                                     && (waiting[capture_slot] & capture_words) == capture_words);
+  assert property (@(posedge clk) disable iff (!rst_n) capture_valid |-> busy[capture_slot]);
   done_busy_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   done_here |-> busy[done_i.slot] && waiting[done_i.slot][done_i.lane[FlitPosW-1:0]]);
+                   done_here |-> busy[done_i.slot]
+                               && waiting[done_i.slot][{1'b0, done_i.lane[FlitPosW-1:0]}]);
+  barrier_holds_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   barrier_here |-> busy[done_i.slot] && waiting[done_i.slot][Hold]);
 `endif
 
 endmodule

@@ -149,4 +149,98 @@ package imd_target_ref_pkg;
     end
   endfunction
 
+  // Transaction barriers: bytes in bits 31:0, pending arrivals in 47:32, arrival count in 62:48,
+  // phase in 63, at an 8-byte aligned word pair
+  bit parked[Warps];
+  int parked_word[Warps];
+
+  function automatic void clear_waiters();
+    foreach (parked[warp]) begin
+      parked[warp] = 1'b0;
+      parked_word[warp] = -1;
+    end
+  endfunction
+
+  // Warps parked on a barrier, released by a flip or a poisoned read of it
+  function automatic bit [Warps-1:0] release_waiters(int word);
+    bit [Warps-1:0] mask;
+    mask = '0;
+    foreach (parked[warp]) begin
+      if (parked[warp] && parked_word[warp] == word) begin
+        mask[warp] = 1'b1;
+        parked[warp] = 1'b0;
+      end
+    end
+    return mask;
+  endfunction
+
+  // Add bytes, take arrivals and flip the phase when both reach zero
+  function automatic void barrier_update(int word, int bytes, int arrivals, output bit poison,
+                                         output bit [Warps-1:0] woken);
+    bit [63:0] value;
+    int        pending_bytes;
+    int        pending_arrivals;
+    woken  = '0;
+    poison = (ecc[word] == EccDouble) || (ecc[word+1] == EccDouble);
+    if (poison) begin
+      uncorrectable_reads++;
+      woken = release_waiters(word);
+      return;
+    end
+    for (int index = 0; index < 2; index++) begin
+      if (ecc[word+index] == EccSingle) begin
+        corrected_reads++;
+        ecc[word+index] = EccClean;
+      end
+    end
+    value = {memory[word+1], memory[word]};
+    pending_bytes = int'(value[31:0]) + bytes;
+    pending_arrivals = int'(value[47:32]) - arrivals;
+    value[31:0] = 32'(pending_bytes);
+    value[47:32] = 16'(pending_arrivals);
+    if (value[31:0] == 0 && value[47:32] == 0) begin
+      value[63] = !value[63];
+      value[47:32] = {1'b0, value[62:48]};
+      woken = release_waiters(word);
+    end
+    memory[word] = value[31:0];
+    memory[word+1] = value[63:32];
+  endfunction
+
+  // A wait completes at once with its status, or parks
+  function automatic void barrier_wait(int offset, bit phase, int warp, output bit done,
+                                       output status_e status, output bit [Warps-1:0] woken);
+    int word;
+    done = 1'b1;
+    woken = '0;
+    status = StOk;
+    word = offset / 4;
+    if (offset / 8 >= memory.size() / 2) begin
+      status = StRange;
+      return;
+    end
+    if (offset % 8 != 0) begin
+      status = StAlign;
+      return;
+    end
+    if (ecc[word] == EccDouble || ecc[word+1] == EccDouble) begin
+      uncorrectable_reads++;
+      status = StPoison;
+      woken = release_waiters(word);
+      return;
+    end
+    for (int index = 0; index < 2; index++) begin
+      if (ecc[word+index] == EccSingle) begin
+        corrected_reads++;
+        ecc[word+index] = EccClean;
+      end
+    end
+    if (memory[word+1][31] != phase) begin
+      return;
+    end
+    done = 1'b0;
+    parked[warp] = 1'b1;
+    parked_word[warp] = word;
+  endfunction
+
 endpackage

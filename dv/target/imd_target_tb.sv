@@ -26,9 +26,11 @@ module imd_target_tb;
 
   // One entry of the local queue stream, in program order
   typedef struct {
-    bit        own;
-    req_flit_t flit;
-    lmem_req_t req;
+    bit         own;
+    bit         barrier_wait;
+    req_flit_t  flit;
+    lmem_req_t  req;
+    issue_cmd_t cmd;
   } local_item_t;
 
   // Expected response of one tag
@@ -73,6 +75,15 @@ module imd_target_tb;
   rsp_flit_t                           rsp_flit;
   logic                                idle;
   err_report_t                         err;
+  logic                                local_write_done;
+  logic                                wait_valid;
+  logic                                wait_ready;
+  issue_cmd_t                          wait_cmd;
+  logic                                done_valid;
+  logic                                done_ready;
+  wrsp_t                               done_beat;
+  logic        [      Warps-1:0]       wait_busy;
+  logic        [      Warps-1:0]       wait_start;
 
   // Bank contents seen through the SRAM models, data bits only
   int                                  peek_row;
@@ -102,6 +113,15 @@ module imd_target_tb;
       .lmem_rsp_valid_o(lmem_rsp_valid),
       .lmem_rsp_ready_i(lmem_rsp_ready),
       .lmem_rsp_o(lmem_rsp),
+      .local_write_done_o(local_write_done),
+      .wait_valid_i(wait_valid),
+      .wait_ready_o(wait_ready),
+      .wait_i(wait_cmd),
+      .done_valid_o(done_valid),
+      .done_ready_i(done_ready),
+      .done_o(done_beat),
+      .wait_busy_o(wait_busy),
+      .wait_start_o(wait_start),
       .rsp_valid_o(rsp_valid),
       .rsp_ready_i(rsp_ready),
       .rsp_flit_o(rsp_flit),
@@ -110,7 +130,7 @@ module imd_target_tb;
   );
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_peek
-    assign peek_data[bank] = dut.g_bank[bank].u_sram.memory[peek_row][31:0];
+    assign peek_data[bank] = dut.u_banks.g_bank[bank].u_sram.memory[peek_row][31:0];
   end
 
   // Test bookkeeping
@@ -152,6 +172,13 @@ module imd_target_tb;
   bit            rsp_was_stalled;
   int            peek_words         [          $];
   int            peek_checks;
+  status_e       wake_expect        [int];
+  bit [Warps-1:0] wake_groups       [          $];
+  int            wake_beats;
+  int            done_ready_percent;
+  int            local_writes_issued;
+  int            local_write_pulses;
+  int            local_writes_answered;
 
   // ---------------------------------------------------------------------------------------------
   // Reporting
@@ -236,6 +263,8 @@ module imd_target_tb;
     own_flit = '0;
     lmem_req_valid = 1'b0;
     lmem_req = '0;
+    wait_valid = 1'b0;
+    wait_cmd = '0;
     local_busy = 1'b0;
     local_accepted = 1'b0;
     forever begin
@@ -244,18 +273,23 @@ module imd_target_tb;
         local_busy = 1'b0;
         own_valid = 1'b0;
         lmem_req_valid = 1'b0;
+        wait_valid = 1'b0;
       end
       if (!rst_n) begin
         local_busy = 1'b0;
         own_valid = 1'b0;
         lmem_req_valid = 1'b0;
+        wait_valid = 1'b0;
       end
       if (!local_busy && drivers_enabled && rst_n && local_q.size() > 0 && $urandom_range(
               99
           ) >= local_gap_percent) begin
         local_item = local_q.pop_front();
         local_busy = 1'b1;
-        if (local_item.own) begin
+        if (local_item.barrier_wait) begin
+          wait_valid = 1'b1;
+          wait_cmd   = local_item.cmd;
+        end else if (local_item.own) begin
           own_valid = 1'b1;
           own_flit  = local_item.flit;
         end else begin
@@ -264,8 +298,13 @@ module imd_target_tb;
         end
       end
       #0.1;
-      local_accepted = local_busy && (local_item.own ? own_ready : lmem_req_ready);
-      if ((own_ready || lmem_req_ready) && !init_done) begin
+      local_accepted = local_busy && (local_item.barrier_wait ? wait_ready
+                                      : local_item.own ? own_ready : lmem_req_ready);
+      if (local_busy && !local_item.barrier_wait && !local_item.own && lmem_req_ready
+          && lmem_req.write) begin
+        local_writes_issued++;
+      end
+      if ((own_ready || lmem_req_ready || wait_ready) && !init_done) begin
         fail("a local port is ready before the sweep ends");
       end
     end
@@ -302,6 +341,25 @@ module imd_target_tb;
       #0.1;
       if (lmem_rsp_valid && lmem_rsp_ready) begin
         check_local_response(lmem_rsp);
+      end
+    end
+  end
+
+  // Barrier completions with random backpressure
+  initial begin
+    done_ready = 1'b0;
+    forever begin
+      @(negedge clk);
+      done_ready = $urandom_range(99) < done_ready_percent;
+      #0.1;
+      if (done_valid && done_ready && rst_n) begin
+        check_wake(done_beat);
+      end
+      if (local_write_done && rst_n) begin
+        local_write_pulses++;
+        if (local_write_pulses > local_writes_issued) begin
+          fail("local write completion without an accepted write");
+        end
       end
     end
   end
@@ -477,6 +535,50 @@ module imd_target_tb;
     outstanding--;
   endfunction
 
+  // Each woken warp once, with its status, and every warp of one release in the same beat
+  function automatic void check_wake(wrsp_t beat);
+    wake_beats++;
+    if (beat.op != OpTxbarWait || !beat.last || beat.data != '0 || beat.warp_mask == '0) begin
+      fail($sformatf("malformed wake beat: op %s last %b mask %h", beat.op.name(), beat.last,
+                     beat.warp_mask));
+      return;
+    end
+    if (beat.warp_mask & ((Warps'(1) << beat.warp) - 1)) begin
+      fail($sformatf("wake beat names warp %0d, not the lowest of %h", beat.warp, beat.warp_mask));
+    end
+    if (!beat.warp_mask[beat.warp]) begin
+      fail($sformatf("wake beat names warp %0d outside its mask %h", beat.warp, beat.warp_mask));
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (beat.lane_status[lane] != beat.status) begin
+        fail("wake beat lane status differs from its status");
+        break;
+      end
+    end
+    for (int warp = 0; warp < Warps; warp++) begin
+      if (beat.warp_mask[warp]) begin
+        if (!wake_expect.exists(warp)) begin
+          fail($sformatf("warp %0d completed, no completion expected", warp));
+        end else begin
+          if (wake_expect[warp] != beat.status) begin
+            fail($sformatf("warp %0d completed with %s, expected %s", warp, beat.status.name(),
+                           wake_expect[warp].name()));
+          end
+          wake_expect.delete(warp);
+        end
+      end
+    end
+    for (int index = wake_groups.size() - 1; index >= 0; index--) begin
+      if ((wake_groups[index] & beat.warp_mask) != '0) begin
+        if ((wake_groups[index] & ~beat.warp_mask) != '0) begin
+          fail($sformatf("warps %h of one release split over beats (beat %h)", wake_groups[index],
+                         beat.warp_mask));
+        end
+        wake_groups.delete(index);
+      end
+    end
+  endfunction
+
   function automatic void check_local_response(lmem_rsp_t rsp);
     local_expect_t want;
     local_responses++;
@@ -559,14 +661,13 @@ module imd_target_tb;
     if (int'(flit.sector) >= Sectors) begin
       return StRange;
     end
-    if (flit.op inside {ReqTxbarExpect, ReqTxbarArrive, ReqTxbarWait}) begin
+    if (flit.txbar_en && int'(flit.txbar) >= Words / 2) begin
+      return StRange;
+    end
+    if (flit.op == ReqTxbarWait) begin
       return StUnsupported;
     end
     if (flit.op == ReqAtomic && amo_is_fp(flit.amo) && (!Cfg.fpamo || flit.wide)) begin
-      return StUnsupported;
-    end
-    // Barrier updates are not built; the data of such a store is still written
-    if (flit.txbar_en) begin
       return StUnsupported;
     end
     return StOk;
@@ -607,7 +708,7 @@ module imd_target_tb;
     status_e   status;
     status = flit_status(flit);
     want   = expected_header(flit, status);
-    if (status inside {StExited, StRange} || (status == StUnsupported && !flit.txbar_en)) begin
+    if (status != StOk) begin
       return want;
     end
     case (flit.op)
@@ -633,6 +734,15 @@ module imd_target_tb;
                      flit.data[32*word+:32], poison);
           want.poison[word] = poison;
         end
+        if (flit.txbar_en) begin
+          model_barrier(flit, -$countones(flit.byte_en), 0, want);
+        end
+      end
+      ReqTxbarExpect: begin
+        model_barrier(flit, int'(flit.data[64*flit.txbar[1:0]+:32]), 1, want);
+      end
+      ReqTxbarArrive: begin
+        model_barrier(flit, 0, 1, want);
       end
       ReqAtomic: begin
         bit half;
@@ -675,6 +785,50 @@ module imd_target_tb;
     endcase
     return want;
   endfunction
+
+  // Count a flit into its barrier and expect the warps it releases
+  function automatic void model_barrier(req_flit_t flit, int bytes, int arrivals,
+                                        inout rsp_flit_t want);
+    bit             poison;
+    bit [Warps-1:0] woken;
+    barrier_update(int'(flit.txbar) * 2, bytes, arrivals, poison, woken);
+    if (poison) begin
+      want.poison[2*flit.txbar[1:0]+:2] = 2'b11;
+    end
+    expect_wakes(woken, poison ? StPoison : StOk);
+  endfunction
+
+  function automatic void expect_wakes(bit [Warps-1:0] woken, status_e status);
+    if (woken == '0) begin
+      return;
+    end
+    for (int warp = 0; warp < Warps; warp++) begin
+      if (woken[warp]) begin
+        wake_expect[warp] = status;
+      end
+    end
+    wake_groups.push_back(woken);
+  endfunction
+
+  // A barrier wait in local-queue order
+  task automatic barrier_wait_cmd(int offset, bit phase, int warp);
+    local_item_t    item;
+    bit             done;
+    status_e        status;
+    bit [Warps-1:0] woken;
+    item = '{default: '0};
+    item.barrier_wait = 1'b1;
+    item.cmd.op = OpTxbarWait;
+    item.cmd.warp = WarpW'(warp);
+    item.cmd.phase = phase;
+    item.cmd.addr = AddrW'(offset);
+    barrier_wait(offset, phase, warp, done, status, woken);
+    expect_wakes(woken, StPoison);
+    if (done) begin
+      expect_wakes(Warps'(1) << warp, status);
+    end
+    local_q.push_back(item);
+  endtask
 
   task automatic send_flit(stream_e stream, req_flit_t flit, bit capture = 1'b0);
     post(stream, flit, model_flit(flit), capture);
@@ -836,6 +990,7 @@ module imd_target_tb;
     int waited;
     waited = 0;
     while ((outstanding != 0 || local_expect.size() != 0 || ack_expect.size() != 0
+            || wake_expect.size() != 0
             || ordered_q.size() != 0 || bulk_q.size() != 0 || local_q.size() != 0 || local_busy
             || !idle) && waited < limit) begin
       @(negedge clk);
@@ -861,6 +1016,8 @@ module imd_target_tb;
     outstanding = 0;
     local_expect.delete();
     ack_expect.delete();
+    wake_expect.delete();
+    wake_groups.delete();
     ordered_q.delete();
     bulk_q.delete();
     local_q.delete();
@@ -890,6 +1047,9 @@ module imd_target_tb;
     credits[ChannelBulk] = TargetQueueDepth;
     ecc_inject = '0;
     imd_target_ref_pkg::clear(Words);
+    clear_waiters();
+    local_writes_issued = 0;
+    local_write_pulses = 0;
     err_log.delete();
     rst_n = 1'b1;
   endtask
@@ -976,6 +1136,7 @@ module imd_target_tb;
     local_gap_percent = 0;
     rsp_ready_percent = 100;
     lmem_ready_percent = 100;
+    done_ready_percent = 100;
     next_tag = 0;
     clear_probes();
     run_all_tests();

@@ -1692,6 +1692,294 @@ task automatic test_local_write_merge();
   end_test();
 endtask
 
+// ---------------------------------------------------------------------------------------------
+// Transaction barriers
+
+localparam int TxbarBase = 1600;
+
+// Byte offset of one barrier of the barrier region
+function automatic int barrier_offset(int index);
+  return TxbarBase * FlitBytes + 8 * index;
+endfunction
+
+task automatic init_barrier(int index, bit phase, int count, int pending, int bytes);
+  int word;
+  word = barrier_offset(index) / 4;
+  set_word(word, 32'(bytes));
+  set_word(word + 1, {phase, 15'(count), 16'(pending)});
+endtask
+
+// A barrier update flit: expect, arrive, or a store that counts its bytes
+task automatic barrier_flit(stream_e stream, req_op_e op, int index, int bytes = 0,
+                            int sector = -1, bit [31:0] byte_en = '0);
+  req_flit_t flit;
+  int        tag;
+  int        offset;
+  offset = barrier_offset(index);
+  take_tag(tag);
+  flit = new_flit(op, (stream == StreamOwn) ? NodeId : remote_source(),
+                  (op == ReqStore) ? sector : offset / FlitBytes, tag);
+  flit.txbar_en = 1'b1;
+  flit.txbar = BarrierW'(offset / 8);
+  if (op == ReqStore) begin
+    flit.byte_en = byte_en;
+    flit.data = random_data();
+  end else begin
+    flit.byte_en = 32'hff << (offset % FlitBytes);
+    if (op == ReqTxbarExpect) begin
+      flit.data[8*(offset%FlitBytes)+:32] = 32'(bytes);
+    end
+  end
+  send_flit(stream, flit);
+endtask
+
+function automatic int barrier_updates();
+  int found;
+  found = 0;
+  foreach (entries[index]) begin
+    if (entries[index].kind == 3) begin
+      found++;
+    end
+  end
+  return found;
+endfunction
+
+task automatic check_barrier_words(int index);
+  local_check_words(barrier_offset(index) / 4, 2);
+  drain();
+endtask
+
+task automatic check_write_pulses();
+  if (local_write_pulses != local_writes_issued) begin
+    fail($sformatf("%0d local write completions for %0d local writes", local_write_pulses,
+                   local_writes_issued));
+  end
+endtask
+
+// Expect, stores, bulk data and arrive complete two phases; waits park, finish at once or fail
+task automatic test_txbar_basic();
+  int updates;
+  int source;
+  begin_test("txbar_basic");
+  reset_target();
+  wait_sweep();
+  start_traffic();
+  init_barrier(0, 1'b0, 2, 2, 0);
+  $display("  own expect of 64 bytes, then waits");
+  barrier_flit(StreamOwn, ReqTxbarExpect, 0, 64);
+  drain();
+  barrier_wait_cmd(barrier_offset(0), 1'b0, 5);
+  barrier_wait_cmd(barrier_offset(0), 1'b1, 6);
+  barrier_wait_cmd(barrier_offset(0) + 4, 1'b0, 8);
+  if (Words * 4 + 8 < (1 << OffsetW)) begin
+    barrier_wait_cmd(Words * 4 + 8, 1'b0, 7);
+  end
+  drain();
+  if (wait_busy != (Warps'(1) << 5)) begin
+    fail($sformatf("parked warps %h, expected only warp 5", wait_busy));
+  end
+  $display("  remote stores of 32 and 24 bytes and an own store of 8 bytes");
+  clear_probes();
+  barrier_flit(StreamOrdered, ReqStore, 0, 0, TxbarBase + 4, '1);
+  barrier_flit(StreamOrdered, ReqStore, 0, 0, TxbarBase + 5, 32'h00ff_ffff);
+  barrier_flit(StreamOwn, ReqStore, 0, 0, TxbarBase + 9, 32'hff00);
+  drain();
+  if (wait_busy != (Warps'(1) << 5)) begin
+    fail("warp 5 left the table before the phase completed");
+  end
+  check_barrier_words(0);
+  $display("  own arrive completes phase 0");
+  barrier_flit(StreamOwn, ReqTxbarArrive, 0);
+  drain();
+  if (wait_busy != '0) begin
+    fail($sformatf("parked warps %h after the flip", wait_busy));
+  end
+  check_barrier_words(0);
+  local_check_words((TxbarBase + 4) * FlitWords, 2 * FlitWords);
+  $display("  bulk copy of two packets counts into phase 1");
+  barrier_wait_cmd(barrier_offset(0), 1'b1, 9);
+  drain();
+  clear_probes();
+  source = remote_source();
+  for (int flit = 0; flit < 8; flit++) begin
+    req_flit_t bulk_flit;
+    bulk_flit = new_flit(ReqBulk, source, TxbarBase + 8 + flit, 0);
+    bulk_flit.copy = 3'd2;
+    bulk_flit.copy_last = (flit == 7);
+    bulk_flit.byte_en = '1;
+    bulk_flit.data = random_data();
+    bulk_flit.txbar_en = 1'b1;
+    bulk_flit.txbar = BarrierW'(barrier_offset(0) / 8);
+    void'(model_flit(bulk_flit));
+    bulk_q.push_back(bulk_flit);
+  end
+  ack_expect[ack_key(source, 2)] = StOk;
+  drain();
+  updates = barrier_updates();
+  if (updates < 1 || updates > 2) begin
+    fail($sformatf("eight bulk flits in two packets made %0d barrier updates", updates));
+  end
+  barrier_flit(StreamOrdered, ReqTxbarExpect, 0, 256);
+  drain();
+  barrier_flit(StreamOrdered, ReqTxbarArrive, 0);
+  drain();
+  check_barrier_words(0);
+  local_check_words((TxbarBase + 8) * FlitWords, 8 * FlitWords);
+  check_write_pulses();
+  end_test();
+endtask
+
+// Consecutive store flits for one barrier take one update per 128-byte block
+task automatic test_txbar_combine();
+  int updates;
+  begin_test("txbar_combine");
+  reset_target();
+  wait_sweep();
+  start_traffic();
+  init_barrier(1, 1'b0, 1, 1, 0);
+  barrier_wait_cmd(barrier_offset(1), 1'b0, 12);
+  drain();
+  clear_probes();
+  $display("  one block of four ordered store flits");
+  for (int flit = 0; flit < 4; flit++) begin
+    barrier_flit(StreamOrdered, ReqStore, 1, 0, TxbarBase + 16 + flit, '1);
+  end
+  drain();
+  updates = barrier_updates();
+  if (updates != 1) begin
+    fail($sformatf("four ordered flits in one block made %0d barrier updates", updates));
+  end
+  clear_probes();
+  $display("  two blocks of own-rank store flits");
+  for (int flit = 0; flit < 8; flit++) begin
+    barrier_flit(StreamOwn, ReqStore, 1, 0, TxbarBase + 20 + flit, 32'h0000_ffff);
+  end
+  drain();
+  updates = barrier_updates();
+  if (updates < 2 || updates > 4) begin
+    fail($sformatf("eight own-rank flits in two blocks made %0d barrier updates", updates));
+  end
+  check_barrier_words(1);
+  $display("  expect covers the bytes already counted and completes the phase");
+  barrier_flit(StreamOrdered, ReqTxbarExpect, 1, 4 * 32 + 8 * 16);
+  drain();
+  check_barrier_words(1);
+  if (wait_busy != '0) begin
+    fail("warp 12 still parked");
+  end
+  end_test();
+endtask
+
+// Many warps on one barrier wake in one beat under backpressure; another barrier's waiter stays
+task automatic test_txbar_wake_many();
+  int warps[$] = '{1, 2, 3, 40, 63};
+  begin_test("txbar_wake_many");
+  reset_target();
+  wait_sweep();
+  start_traffic();
+  done_ready_percent = 40;
+  init_barrier(2, 1'b0, 1, 1, 0);
+  init_barrier(3, 1'b1, 1, 1, 0);
+  foreach (warps[index]) begin
+    barrier_wait_cmd(barrier_offset(2), 1'b0, warps[index]);
+  end
+  barrier_wait_cmd(barrier_offset(3), 1'b1, 10);
+  drain();
+  $display("  arrive releases five warps");
+  wake_beats = 0;
+  barrier_flit(StreamOrdered, ReqTxbarArrive, 2);
+  drain();
+  if (wake_beats != 1) begin
+    fail($sformatf("one flip completed in %0d beats", wake_beats));
+  end
+  if (wait_busy != (Warps'(1) << 10)) begin
+    fail($sformatf("parked warps %h, expected only warp 10", wait_busy));
+  end
+  $display("  the next phase, with waits and arrives in the local queue");
+  foreach (warps[index]) begin
+    barrier_wait_cmd(barrier_offset(2), 1'b1, warps[index]);
+  end
+  barrier_flit(StreamOwn, ReqTxbarArrive, 2);
+  barrier_wait_cmd(barrier_offset(2), 1'b1, 11);
+  barrier_flit(StreamOwn, ReqTxbarArrive, 3);
+  drain();
+  check_barrier_words(2);
+  check_barrier_words(3);
+  if (wait_busy != '0) begin
+    fail($sformatf("parked warps %h at the end", wait_busy));
+  end
+  done_ready_percent = 100;
+  end_test();
+endtask
+
+// An uncorrectable barrier word is left alone, logged, and wakes its waiters with poison
+task automatic test_txbar_poison();
+  int word;
+  begin_test("txbar_poison");
+  reset_target();
+  wait_sweep();
+  start_traffic();
+  init_barrier(4, 1'b0, 1, 1, 0);
+  word = barrier_offset(4) / 4;
+  barrier_wait_cmd(barrier_offset(4), 1'b0, 20);
+  barrier_wait_cmd(barrier_offset(4), 1'b0, 21);
+  drain();
+  inject_on_word(word + 1, 1'b1, {1'b0, 15'd1, 16'd1});
+  err_log.delete();
+  $display("  arrive on the poisoned barrier");
+  barrier_flit(StreamOrdered, ReqTxbarArrive, 4);
+  drain();
+  barrier_wait_cmd(barrier_offset(4), 1'b0, 22);
+  drain();
+  if (Cfg.ecc && count_errors(ErrUncorrected, barrier_offset(4) + 4) < 2) begin
+    fail($sformatf("%0d uncorrectable reports of the barrier, expected 2",
+                   count_errors(ErrUncorrected, barrier_offset(4) + 4)));
+  end
+  if (!Cfg.ecc && count_errors(ErrUncorrected) != 0) begin
+    fail("an error was reported without ECC");
+  end
+  if (wait_busy != (Cfg.ecc ? '0 : Warps'(1) << 22)) begin
+    fail($sformatf("parked warps %h", wait_busy));
+  end
+  if (!Cfg.ecc) begin
+    barrier_flit(StreamOrdered, ReqTxbarArrive, 4);
+    drain();
+  end
+  check_barrier_words(4);
+  end_test();
+endtask
+
+// Every local write completes once, including writes that merge and writes out of range
+task automatic test_local_write_done();
+  begin_test("local_write_done");
+  reset_target();
+  wait_sweep();
+  start_traffic();
+  lmem_ready_percent = 30;
+  for (int index = 0; index < 40; index++) begin
+    bit [Lanes-1:0][3:0] byte_en;
+    bit [Lanes-1:0][WordOffsetW-1:0] words;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      byte_en[lane] = random_byte_en(50);
+    end
+    words = random_words(LocalBase, 4);
+    if (index % 7 == 3 && Words < (1 << WordOffsetW)) begin
+      words[5] = WordOffsetW'(Words + index);
+    end
+    local_warp(index % 3 != 0, '1, words, byte_en, {Lanes{$urandom()}});
+    if (index % 5 == 0) begin
+      load(StreamOwn, NodeId, region_sector(LocalBase), '1);
+    end
+  end
+  drain();
+  check_write_pulses();
+  if (local_write_pulses == 0) begin
+    fail("no local write completed");
+  end
+  lmem_ready_percent = 100;
+  end_test();
+endtask
+
 task automatic run_all_tests();
   string only;
   // Run one test alone with +test=<task name>
@@ -1725,6 +2013,11 @@ task automatic run_all_tests();
       "test_error_count": test_error_count();
       "test_reset_mid_traffic": test_reset_mid_traffic();
       "test_local_write_merge": test_local_write_merge();
+      "test_txbar_basic": test_txbar_basic();
+      "test_txbar_combine": test_txbar_combine();
+      "test_txbar_wake_many": test_txbar_wake_many();
+      "test_txbar_poison": test_txbar_poison();
+      "test_local_write_done": test_local_write_done();
       default: $fatal(1, "no test named %s", only);
     endcase
     return;
@@ -1754,5 +2047,10 @@ task automatic run_all_tests();
   test_msg_bulk_ack_order();
   test_error_count();
   test_local_write_merge();
+  test_txbar_basic();
+  test_txbar_combine();
+  test_txbar_wake_many();
+  test_txbar_poison();
+  test_local_write_done();
   test_reset_mid_traffic();
 endtask
