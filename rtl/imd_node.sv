@@ -103,6 +103,24 @@ module imd_node
   logic ordered_credit_available;
   logic rsp_credit_available;
 
+  // Target barrier waits, wakes and local write completions
+  logic             side_wait;
+  logic             wait_valid;
+  logic             wait_ready;
+  logic             wake_done_valid;
+  logic             wake_done_ready;
+  wrsp_t            wake_done;
+  logic             local_write_done;
+  logic [Warps-1:0] wait_busy;
+  logic [Warps-1:0] wait_start;
+  logic             stand_in_valid;
+  logic             stand_in_ready;
+  wrsp_t            stand_in_done;
+  logic             pick_wake;
+  logic             wake_turn;
+  logic             done_locked;
+  logic             locked_wake;
+
   // Request agent
   imd_req_agent #(
     .Cfg(Cfg),
@@ -171,7 +189,9 @@ module imd_node
     .req_flit_t(req_flit_t),
     .rsp_flit_t(rsp_flit_t),
     .lmem_req_t(lmem_req_t),
-    .lmem_rsp_t(lmem_rsp_t)
+    .lmem_rsp_t(lmem_rsp_t),
+    .issue_cmd_t(issue_cmd_t),
+    .wrsp_t(wrsp_t)
   ) u_target (
     .clk(clk),
     .rst_n(rst_n),
@@ -194,6 +214,15 @@ module imd_node
     .lmem_rsp_valid_o(lmem_rsp_valid_o),
     .lmem_rsp_ready_i(lmem_rsp_ready_i),
     .lmem_rsp_o(lmem_rsp_o),
+    .local_write_done_o(local_write_done),
+    .wait_valid_i(wait_valid),
+    .wait_ready_o(wait_ready),
+    .wait_i(side_cmd),
+    .done_valid_o(wake_done_valid),
+    .done_ready_i(wake_done_ready),
+    .done_o(wake_done),
+    .wait_busy_o(wait_busy),
+    .wait_start_o(wait_start),
     .rsp_valid_o(target_rsp_valid),
     .rsp_ready_i(target_rsp_ready),
     .rsp_flit_o(target_rsp_flit),
@@ -229,26 +258,54 @@ module imd_node
     end
   end
 
-  // Answer fences, cluster-barrier, barrier-wait and bulk instructions as unsupported
-  // until the scope, barrier and bulk units are built
+  // Send barrier waits to the target
+  assign side_wait = side_cmd.op == OpTxbarWait;
+  assign wait_valid = side_valid && side_wait;
+  assign side_ready = side_wait ? wait_ready : stand_in_ready;
+
+  // Answer fences, cluster-barrier and bulk instructions as unsupported until their units are built
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      side_done_valid <= 1'b0;
-      side_done       <= '0;
-    end else if (side_valid && side_ready) begin
-      side_done_valid       <= 1'b1;
-      side_done             <= '0;
-      side_done.op          <= side_cmd.op;
-      side_done.warp        <= side_cmd.warp;
-      side_done.status      <= StUnsupported;
-      side_done.lane_status <= {Lanes{StUnsupported}};
-      side_done.last        <= 1'b1;
-    end else if (side_done_ready) begin
-      side_done_valid <= 1'b0;
+      stand_in_valid <= 1'b0;
+      stand_in_done  <= '0;
+    end else if (side_valid && !side_wait && stand_in_ready) begin
+      stand_in_valid             <= 1'b1;
+      stand_in_done              <= '0;
+      stand_in_done.op           <= side_cmd.op;
+      stand_in_done.warp         <= side_cmd.warp;
+      stand_in_done.status       <= StUnsupported;
+      stand_in_done.lane_status  <= {Lanes{StUnsupported}};
+      stand_in_done.last         <= 1'b1;
+    end else if (side_done_ready && !pick_wake) begin
+      stand_in_valid <= 1'b0;
     end
   end
 
-  assign side_ready = !side_done_valid || side_done_ready;
+  assign stand_in_ready = !stand_in_valid || (side_done_ready && !pick_wake);
+
+  // Merge wake beats and stand-in beats in turn, holding the choice while the agent stalls
+  assign pick_wake = done_locked ? locked_wake : wake_done_valid && (!stand_in_valid || wake_turn);
+  assign side_done_valid = wake_done_valid || stand_in_valid;
+  assign side_done = pick_wake ? wake_done : stand_in_done;
+  assign wake_done_ready = pick_wake && side_done_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_turn   <= 1'b0;
+      done_locked <= 1'b0;
+      locked_wake <= 1'b0;
+    end else begin
+      done_locked <= side_done_valid && !side_done_ready;
+      locked_wake <= pick_wake;
+      if (side_done_valid && side_done_ready) begin
+        wake_turn <= !pick_wake;
+      end
+    end
+  end
+
+  // The scope unit and the watchdog take these once they are built
+  logic unused_target_outputs;
+  assign unused_target_outputs = ^{local_write_done, wait_busy, wait_start};
 
   // Nothing to drain or invalidate until the scope unit is built
   assign l1_drain_req_o = 1'b0;
