@@ -230,7 +230,7 @@ module imd_target_flit
         head_valid   <= head_valid && !retire_o;
         head_plain   <= plain_next;
         head_ops     <= ops_next;
-        head_barrier <= head_barrier && !retire_o;
+        head_barrier <= head_barrier && !retire_o && !barrier_granted;
       end
       if (retire_o && join_run) begin
         run_bytes <= run_bytes + RunBytesW'(head_bytes);
