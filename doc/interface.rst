@@ -1538,13 +1538,6 @@ All warps of a node released at once complete with one beat whose
 Transaction barriers
 --------------------
 
-*Not built in this release.* ``txbar.expect`` and ``txbar.arrive`` pass
-their issue checks and travel to their target, which answers with
-``StUnsupported``, so each is logged with kind 7. A store with
-``txbar_en`` writes its data and does not update the barrier. Its
-acknowledgment carries ``StUnsupported``, so it is logged the same way.
-``txbar.wait`` returns one beat with ``StUnsupported``.
-
 A transaction barrier is an 8-byte aligned word in shared memory.
 
 .. list-table::
@@ -1572,7 +1565,8 @@ Each update is an indivisible 64-bit read-modify-write at the owning SM.
 * ``txbar.arrive`` counts one arrival.
 * A store or bulk flit with ``txbar_en`` subtracts the bytes it wrote
   after its data has been performed, so the count never runs ahead of
-  the data it stands for.
+  the data it stands for. A flit that fails at its target writes nothing
+  and subtracts nothing.
 
 Pending bytes may go negative when data lands before the expect. When an
 update leaves pending arrivals and pending bytes both zero, the same
@@ -1582,7 +1576,19 @@ phase than the arrival count.
 
 The issuing node checks the barrier address of ``txbar.expect`` and
 ``txbar.arrive`` like an 8-byte lane (rank, range, alignment). Both are
-posted and count toward release fences like stores.
+posted and count toward release fences like stores. The target
+acknowledges each of them, and each store with ``txbar_en``, only after
+its barrier update has been performed. The acknowledgment carries
+``StOk``, ``StExited`` or ``StRange`` (a barrier past ``SMEM_KIB``), and a
+barrier found uncorrectable sets the ``poison`` bits of the barrier's two
+words in the acknowledgment of the flit that carried the update.
+
+The target may combine the byte counts of consecutive store or bulk
+flits for one barrier into one update, up to four flits and never across
+a 128-byte boundary of the data or the last flit of a copy. Combining
+changes how often the barrier is written, not its values at the
+completion of a phase, because every phase flip still needs both counts
+at zero.
 
 ``txbar.wait`` with ``phase`` *p* names a barrier in the SM's own memory
 by the offset in ``addr`` bits 17:0. It completes once the barrier's
@@ -1592,9 +1598,15 @@ same pipeline as the updates, and waits park and flips wake at
 write-back in pipeline order. A wait therefore returns at once if an
 update ahead of it has flipped the phase, and is otherwise woken by the
 first later update that flips it, so no flip is missed. All warps woken
-by one flip complete with one beat whose ``warp_mask`` names them. A
-wait whose offset is out of range or not a multiple of 8 completes at
-once with ``StRange`` or ``StAlign``.
+by one flip complete with one beat whose ``warp_mask`` names them, and
+``warp`` names the lowest of them. Warps completed in the same cycle with
+the same status may share a beat, for example when the response port
+stalls. A wait whose offset is out of range or not a multiple of 8
+completes at once with ``StRange`` or ``StAlign``.
+
+A wait enters the target's local queue, so it reads the barrier after
+every earlier store, barrier update and local-port write of the SM to its
+own memory. A parked wait holds no tracker and no response slot.
 
 An update or wait that finds the barrier word uncorrectable writes
 nothing, is logged with kind 2, and wakes every warp parked on that

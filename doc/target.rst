@@ -6,7 +6,9 @@ Every node has one target agent (``imd_target``). It owns the node's
 shared memory, takes requests from the request network, from the node's
 own request agent and from the local port, and answers each of them. The
 atomic unit (``imd_atomic``) sits inside it and performs every
-read-modify-write: atomics, sub-word stores and scrubs.
+read-modify-write: atomics, sub-word stores, transaction-barrier updates
+and scrubs. The barrier engine (``imd_txbar``) parks barrier waits and
+completes them when their barrier flips.
 
 The memory is ``BANKS`` banks of 32-bit words (32 by default, or 16).
 Word ``w`` lies in bank ``w mod BANKS`` at row ``w / BANKS``. Each bank is
@@ -40,7 +42,12 @@ The target is split into these modules.
    * - ``imd_target_rsp``
      - Response slots of the ordered queue and of own-rank flits
    * - ``imd_target_lrsp``
-     - Response slots of the local port
+     - Response slots of the local port and the local write completions
+   * - ``imd_slot_ring``
+     - In-order slot bookkeeping shared by both response modules
+   * - ``imd_txbar``
+     - Barrier waits: the wait head, the table of 64 waiters and the
+       completion beats
    * - ``imd_target_bulk``
      - Error state per source and copy, and the bulk acknowledgments
    * - ``imd_atomic``
@@ -56,12 +63,14 @@ Remote flits arrive on two channels. Each channel has its own queue of
 entry. A credit pulse on ``net_credit_o`` returns one credit in the cycle
 after an entry leaves its queue for the queue head.
 
-The local queue holds, in acceptance order, local-port warps and own-rank
-flits. When both ports offer a request in the same cycle, the local port
-is taken and the own-rank flit waits one cycle, so the local port is
-ordered first. The local queue serves one entry at a time: an own-rank
-flit goes to its flit head and a warp to the warp head, and the next entry
-starts only when the current one has retired.
+The local queue holds, in acceptance order, local-port warps, barrier
+waits and own-rank flits. When several offer a request in the same cycle,
+the local port is taken first, then the wait, then the own-rank flit. The
+request agent queues every own-rank flit older than a wait before it
+offers the wait, so an own-rank flit offered beside a wait is younger. The
+local queue serves one entry at a time: an own-rank flit goes to its flit
+head, a warp to the warp head and a wait to the barrier engine, and the
+next entry starts only when the current one has retired.
 
 Each queue is served in order from its head. A head retires in the cycle
 in which its last word is granted, and the next entry moves up in the
@@ -83,11 +92,12 @@ A flit head first checks the flit, in this order.
    flit fails with ``StExited``.
 #. The sector lies inside ``SMEM_KIB``, or the flit fails with
    ``StRange``.
-#. ``ReqTxbarExpect``, ``ReqTxbarArrive`` and ``ReqTxbarWait`` get
-   ``StUnsupported``, as does an atomic with a floating-point function in
-   a build without ``FPAMO`` or with a 64-bit floating-point lane.
-#. A store or bulk flit with ``txbar_en`` writes its data but answers
-   ``StUnsupported``, because the barrier update is not built.
+#. With ``txbar_en``, the barrier lies inside ``SMEM_KIB``, or the flit
+   fails with ``StRange``.
+#. ``ReqTxbarWait`` gets ``StUnsupported``, because waits come only from
+   the node's own request agent, as does an atomic with a floating-point
+   function in a build without ``FPAMO`` or with a 64-bit floating-point
+   lane.
 
 A failing flit accesses nothing and is reported once on ``err_o``
 (``ErrExited`` or ``ErrRange``, with the requesting SM and the sector's
@@ -100,6 +110,81 @@ to the atomic pipeline as a merge. An atomic flit sends one operation per
 lane to the atomic pipeline. The response of a load carries the whole
 sector with bytes not requested set to zero, and the response of an
 atomic carries each lane's old value at its word position.
+
+Transaction barriers
+====================
+
+Every barrier update is one 64-bit operation (``AopTxbar``) in the atomic
+pipeline, on the barrier's word pair. Its operand holds a signed byte
+delta in bits 31:0 and an arrival count in bits 47:32. The execute stage
+adds the delta to pending bytes, subtracts the arrivals and, when both
+results are zero, writes the flipped phase, the reloaded pending arrivals
+and zero bytes in the same write-back. The zero test of the byte sum uses
+the carry-free identity ``a + b == 0`` exactly when ``a ^ b == (a | b) << 1``,
+so the flip does not wait for the adder's carry chain.
+
+A flit head offers its barrier update after its data. Plain words are
+written when granted and merges enter the pipeline before the update, so
+every byte a flit counts is in the banks when the update writes back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Flit
+     - Byte delta
+     - Arrivals
+   * - ``ReqTxbarExpect``
+     - ``+data[64*k +: 32]``, where ``k`` is the barrier's position in its
+       sector
+     - 1
+   * - ``ReqTxbarArrive``
+     - 0
+     - 1
+   * - ``ReqStore`` or ``ReqBulk`` with ``txbar_en``
+     - minus the enabled bytes
+     - 0
+
+Byte counts of consecutive store or bulk flits of one queue for the same
+barrier are combined. When a head has written its data and the next entry
+of its queue is a store or bulk flit of the same kind for the same barrier
+that passes its checks and can move up at once, the head retires and
+hands its bytes on. Otherwise, after four flits, at the last sector of a
+128-byte block and at the last flit of a copy, the head sends one update
+for all of them. A stream of 128-byte packets therefore costs one barrier
+update per packet, and a head never waits for a flit that has not
+arrived.
+
+An ordered or own-rank flit that updates a barrier holds its response
+slot until the update has written back. An update releases every held
+slot from the oldest up to the one of the flit that sent it, because the
+flits it combined are exactly those. A bulk flit that sends an update
+retires only after it has written back, so a copy's acknowledgment always
+follows its last count.
+
+A wait (``wait_i``) enters the local queue. Its head checks the offset
+(``StRange`` past ``SMEM_KIB``, then ``StAlign``) and otherwise sends one
+read of the barrier (``AopWait``) through the pipeline, with the same
+forwarding as every other operation. At write-back the barrier engine
+finishes the wait at once if the phase bit differs from the wait's phase,
+or parks the warp in its table of 64 waiters with the barrier's pair
+index. A write-back that flips a barrier, or any barrier operation that
+reads it as uncorrectable, is registered and matched against the table in
+the next cycle. A wait that writes back in the cycle of the match read
+the barrier after the flip and never parks for it, so the registered
+match loses nothing.
+
+Matched and finished warps become ready with their status. The completion
+register takes every ready warp that shares the status of the lowest ready
+warp as one ``wrsp_t`` beat on ``done_o``, so all warps of one flip leave
+together. ``wait_busy_o`` shows the parked warps and ``wait_start_o``
+pulses as a warp parks.
+
+An uncorrectable barrier word is never written. The error is reported
+with ``ErrUncorrected``, every warp parked on the barrier completes with
+``StPoison``, the acknowledgment of the flit that sent the update carries
+the ``poison`` bits of the barrier's words, and a wait that reads the word
+completes with ``StPoison``.
 
 Bank arbitration
 ================
@@ -293,7 +378,10 @@ of every source and copy, sends it in the acknowledgment and clears it.
 
 The local port answers every warp once, in order, with per-lane data,
 ``poison`` and ``range_err``. A lane past ``SMEM_KIB`` is not accessed and
-is reported once per warp with ``ErrRange``.
+is reported once per warp with ``ErrRange``. ``local_write_done_o``
+pulses once per local-port write, in acceptance order, in the cycle after
+its last word or merge is written. It does not wait for the response
+port, so the scope unit can count local writes as performed.
 
 ``idle_o`` is high when the sweep has ended, every queue is empty and no
 accepted request is in flight or waiting for its response.
@@ -302,9 +390,7 @@ Room for later units
 ====================
 
 The local queue entry carries a kind (``local_kind_e``) with room for the
-bulk engine's packet reads, and the atomic pipeline's owner (``src_e``)
-and operation kind (``aop_kind_e``) have room for barrier updates from the
-transaction-barrier engine. Both are new requesters of existing paths.
+bulk engine's packet reads.
 
 Testing
 =======
@@ -406,6 +492,27 @@ results with the host's floating-point arithmetic through DPI-C.
        bank write and at most one merge. Over an uncorrectable word, a
        full union repairs it and a partial union poisons every enabling
        lane
+   * - ``txbar_basic``
+     - Own expect, waits that park, finish at once or fail with
+       ``StRange`` and ``StAlign``, remote and own stores with
+       ``txbar_en``, an arrive that flips, then a two-packet bulk copy that
+       counts into the next phase with at most one update per packet
+   * - ``txbar_combine``
+     - Four ordered store flits in one 128-byte block make one update, and
+       eight own-rank flits in two blocks make two to four. The expect
+       that follows completes the phase
+   * - ``txbar_wake_many``
+     - Five warps on one barrier complete in one beat under backpressure
+       while a waiter on another barrier stays parked, then a second phase
+       with waits and arrives in the local queue
+   * - ``txbar_poison``
+     - An arrive on a barrier with a double-bit error writes nothing, is
+       reported, and wakes both parked warps with ``StPoison``. A later
+       wait completes with ``StPoison``. Without ``ECC`` the barrier
+       completes normally
+   * - ``local_write_done``
+     - One completion pulse per local write under response backpressure,
+       with merged lanes and lanes out of range
    * - ``reset_mid_traffic``
      - Reset during traffic, then zero memory and the first access after
        the sweep
