@@ -27,6 +27,7 @@ module imd_target_bulk
   typedef struct packed {
     logic [SmW-1:0]   dest;
     logic [CopyW-1:0] copy;
+    logic             epoch;
     status_e          status;
   } ack_t;
 
@@ -69,6 +70,7 @@ module imd_target_bulk
     push_entry        = '0;
     push_entry.dest   = retire_info_i.source;
     push_entry.copy   = retire_info_i.copy;
+    push_entry.epoch  = retire_info_i.epoch;
     push_entry.status = ack_status;
   end
 
@@ -97,6 +99,7 @@ module imd_target_bulk
     rsp_flit_o.kind   = RspBulkAck;
     rsp_flit_o.status = ack.status;
     rsp_flit_o.copy   = ack.copy;
+    rsp_flit_o.epoch  = ack.epoch;
   end
 
 `ifndef SYNTHESIS

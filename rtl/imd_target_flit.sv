@@ -394,7 +394,7 @@ module imd_target_flit
   // Header fields used only when the flit is loaded
   logic unused_head_fields;
   assign unused_head_fields = ^{head_flit.dest, head_flit.cluster, head_flit.tag,
-                                head_flit.epoch, head_flit.txbar_en};
+                                head_flit.txbar_en};
 
   assign read_valid_o = head_valid && head_read && (granted_words != '0);
   assign read_words_o = head_read ? granted_words : '0;
@@ -408,6 +408,7 @@ module imd_target_flit
     bulk_o.source = head_flit.source;
     bulk_o.copy   = head_flit.copy;
     bulk_o.last   = head_flit.copy_last;
+    bulk_o.epoch  = head_flit.epoch;
     bulk_o.status = head_status;
   end
 

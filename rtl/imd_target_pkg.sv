@@ -93,6 +93,7 @@ package imd_target_pkg;
     logic [SmW-1:0]   source;
     logic [CopyW-1:0] copy;
     logic             last;
+    logic             epoch;
     status_e          status;
   } bulk_retire_t;
 

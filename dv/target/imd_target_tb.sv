@@ -164,6 +164,7 @@ module imd_target_tb;
   local_expect_t local_expect       [          $];
   lmem_rsp_t     local_captured     [          $];
   status_e       ack_expect         [int];
+  bit            ack_epoch          [int];
   int            acks_received      [int];
   err_report_t   err_log            [          $];
   int            flits_credited     [ReqChannels];
@@ -484,6 +485,10 @@ module imd_target_tb;
       if (!ack_expect.exists(key)) begin
         fail($sformatf("unexpected bulk acknowledgment to SM %0d copy %0d", flit.dest, flit.copy));
       end else begin
+        if (ack_epoch.exists(key) && flit.epoch != ack_epoch[key]) begin
+          fail($sformatf("bulk acknowledgment epoch %0d, expected the copy's %0d", flit.epoch,
+                         ack_epoch[key]));
+        end
         if (flit.status != ack_expect[key]) begin
           fail($sformatf(
                "bulk acknowledgment status %s, expected %s",
@@ -894,6 +899,9 @@ module imd_target_tb;
     end
     if (last && !ack_expect.exists(key)) begin
       ack_expect[key] = StOk;
+    end
+    if (last) begin
+      ack_epoch[key] = flit.epoch;
     end
     bulk_q.push_back(flit);
   endtask
