@@ -1912,7 +1912,8 @@ task automatic test_txbar_wake_many();
   end_test();
 endtask
 
-// An uncorrectable barrier word is left alone, logged, and wakes its waiters with poison
+// An uncorrectable barrier word is left alone, logged, and wakes its waiters with poison. Without
+// ECC the same arrive completes the phase and the later wait finds it complete.
 task automatic test_txbar_poison();
   int word;
   begin_test("txbar_poison");
@@ -1938,12 +1939,8 @@ task automatic test_txbar_poison();
   if (!Cfg.ecc && count_errors(ErrUncorrected) != 0) begin
     fail("an error was reported without ECC");
   end
-  if (wait_busy != (Cfg.ecc ? '0 : Warps'(1) << 22)) begin
+  if (wait_busy != '0) begin
     fail($sformatf("parked warps %h", wait_busy));
-  end
-  if (!Cfg.ecc) begin
-    barrier_flit(StreamOrdered, ReqTxbarArrive, 4);
-    drain();
   end
   check_barrier_words(4);
   end_test();
