@@ -173,6 +173,8 @@ module imd_node
   logic                    target_lmem_rsp_valid;
   logic                    target_lmem_rsp_ready;
   lmem_rsp_t               target_lmem_rsp;
+  logic [Warps-1:0]        wait_busy;
+  logic [Warps-1:0]        wait_start;
 
   // Request agent
   imd_req_agent #(
@@ -275,7 +277,9 @@ module imd_node
     .req_flit_t(req_flit_t),
     .rsp_flit_t(rsp_flit_t),
     .lmem_req_t(lmem_req_t),
-    .lmem_rsp_t(lmem_rsp_t)
+    .lmem_rsp_t(lmem_rsp_t),
+    .issue_cmd_t(issue_cmd_t),
+    .wrsp_t(wrsp_t)
   ) u_target (
     .clk(clk),
     .rst_n(rst_n),
@@ -298,6 +302,15 @@ module imd_node
     .lmem_rsp_valid_o(target_lmem_rsp_valid),
     .lmem_rsp_ready_i(target_lmem_rsp_ready),
     .lmem_rsp_o(target_lmem_rsp),
+    .local_write_done_o(local_write_done),
+    .wait_valid_i(wait_cmd_valid),
+    .wait_ready_o(wait_cmd_ready),
+    .wait_i(side_cmd),
+    .done_valid_o(wake_done_valid),
+    .done_ready_i(wake_done_ready),
+    .done_o(wake_done),
+    .wait_busy_o(wait_busy),
+    .wait_start_o(wait_start),
     .rsp_valid_o(target_rsp_valid),
     .rsp_ready_i(target_rsp_ready),
     .rsp_flit_o(target_rsp_flit),
@@ -414,26 +427,6 @@ module imd_node
   assign side_ready = side_to_scope ? scope_cmd_ready :
       side_to_wait ? wait_cmd_ready : bulk_cmd_ready;
 
-  // Answer barrier waits as unsupported until the barrier engine is built
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wake_done_valid <= 1'b0;
-      wake_done       <= '0;
-    end else if (wait_cmd_valid && wait_cmd_ready) begin
-      wake_done_valid             <= 1'b1;
-      wake_done                   <= '0;
-      wake_done.op                <= side_cmd.op;
-      wake_done.warp              <= side_cmd.warp;
-      wake_done.status            <= StUnsupported;
-      wake_done.lane_status       <= {Lanes{StUnsupported}};
-      wake_done.last              <= 1'b1;
-    end else if (wake_done_ready) begin
-      wake_done_valid <= 1'b0;
-    end
-  end
-
-  assign wait_cmd_ready = !wake_done_valid || wake_done_ready;
-
   // Merge completions round-robin; every completion is a single beat
   localparam int unsigned DoneSources = 3;
 
@@ -477,33 +470,7 @@ module imd_node
     end
   end
 
-  // Count local-port writes until their response leaves the target, which follows the last
-  // merge of the write, as a stand-in for the target's write-done pulse
-  localparam int unsigned LocalInFlight = 8;
-
-  logic       local_write_flag;
-  logic       local_flag_ready;
-  logic       local_flag_valid;
-  logic [3:0] local_flag_count;
-
   assign local_write = lmem_req_valid_i && lmem_req_ready_o && lmem_req_i.write;
-
-  imd_fifo #(
-      .entry_t(logic),
-      .Depth  (LocalInFlight)
-  ) u_local_writes (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid_i(lmem_req_valid_i && lmem_req_ready_o),
-      .push_ready_o(local_flag_ready),
-      .push_data_i (lmem_req_i.write),
-      .pop_valid_o (local_flag_valid),
-      .pop_ready_i (lmem_rsp_valid_o && lmem_rsp_ready_i),
-      .pop_data_o  (local_write_flag),
-      .count_o     (local_flag_count)
-  );
-
-  assign local_write_done = lmem_rsp_valid_o && lmem_rsp_ready_i && local_write_flag;
 
   // Scope unit
   imd_scope #(
@@ -566,8 +533,8 @@ module imd_node
     watch_o.copy_start    = copy_start;
     watch_o.fence_busy    = fence_busy;
     watch_o.fence_start   = fence_start;
-    watch_o.wait_busy     = cbar_wait_busy;
-    watch_o.wait_start    = cbar_wait_start;
+    watch_o.wait_busy     = cbar_wait_busy | wait_busy;
+    watch_o.wait_start    = cbar_wait_start | wait_start;
   end
 
   // Block exit is not built; the request is never acknowledged
@@ -592,15 +559,6 @@ module imd_node
   rsp_dest_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rsp_out_valid_o |-> int'(target_rsp_flit.dest) < Sms);
-  local_flags_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   lmem_req_valid_i && lmem_req_ready_o |-> local_flag_ready);
-  local_flags_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   local_flag_count <= 4'(LocalInFlight));
-  local_flags_match_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   lmem_rsp_valid_o |-> local_flag_valid);
   side_done_single_beat_a :
   assert property (@(posedge clk) disable iff (!rst_n) side_done_valid |-> side_done.last);
 
