@@ -562,8 +562,8 @@ module imd_node
   side_done_single_beat_a :
   assert property (@(posedge clk) disable iff (!rst_n) side_done_valid |-> side_done.last);
 
-  // Keep a shadow of the write flits in flight, taken from the flits themselves and applied one
-  // cycle late to line up with the scope unit's counters
+  // Keep a shadow of the writes in flight, taken from the flits themselves and applied one cycle
+  // late to line up with the scope unit's counters, plus the copies counted by the bulk engine
   typedef struct packed {
     logic           write;
     logic [SmW-1:0] dest;
@@ -602,7 +602,10 @@ module imd_node
               int'(shadow_sent.write && (shadow_sent.epoch == 1'(epoch_index)) &&
                    (shadow_sent.dest == SmW'(dest))) -
               int'(shadow_acked.write && (shadow_acked.epoch == 1'(epoch_index)) &&
-                   (shadow_acked.dest == SmW'(dest)));
+                   (shadow_acked.dest == SmW'(dest))) +
+              int'(bulk_count && bulk_count_mask[dest] && (epoch == 1'(epoch_index))) -
+              int'(bulk_acked && (bulk_acked_source == SmW'(dest)) &&
+                   (bulk_acked_epoch == 1'(epoch_index)));
         end
       end
       if (shadow_send) begin
