@@ -1,9 +1,27 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults into the mutant table, or run the table."""
-import argparse, concurrent.futures, csv, hashlib, os, re, shutil, subprocess, sys
+"""Draw one-line RTL faults into the mutant table, or run the table.
+
+Draw a unit's share when its own tests first pass. A draw only appends rows and never
+changes the rows already in the table, for example:
+
+    python3 scripts/mutants.py draw --unit scope --count 4 \\
+        --test "test-top CLUSTER_SMS=4 SMEM_KIB=64 TOP_ONLY=fences" rtl/imd_scope.sv
+
+Run every row, or the rows named, against its test:
+
+    python3 scripts/mutants.py run [--jobs N] [M09 M10 ...]
+
+The test column is a make call in a copy of the tree, or "eqy" for an equivalence proof
+of the mutated module against the original. A row whose line has moved is found by its old
+text in the same file and its line number is updated in the table. A row leaves the table
+only when its text is gone from the file or the mutated RTL does not build.
+"""
+import argparse, concurrent.futures, csv, hashlib, os, re, shutil, signal, subprocess, sys
 
 TABLE = "dv/mutants/mutants.tsv"
 FIELDS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
+WORK = os.path.abspath(os.path.join("build", "mutants"))
+LINT_BUILD = "rtl/build_4sm_64k.f"
 
 # Fault operators, tried in a seeded order on each drawn line
 OPERATORS = [
@@ -16,6 +34,12 @@ CONTROL = re.compile(r"\b(if|case)\b|\?|valid|ready|state|count|credit|grant|hol
                      r"full|empty|pending|done|live|stall|retire|age|oldest")
 SKIP = re.compile(r"^\s*(//|localparam|parameter|input|output|inout|logic|typedef|import|"
                   r"module|endmodule|end|begin|`|\)|\(|function|endfunction|assert|assume|cover)")
+
+# Output of a test build that failed, as opposed to a test that failed
+BUILD_FAILED = re.compile(r"FAIL .*\(build|did not build|build failed|%Error: Exiting due to|"
+                          r"\.(cpp|h):\d+:\d+: error:|Killed signal terminated")
+# The top-level run script's own wall-clock limit
+TEST_TIMED_OUT = re.compile(r"no result line \(exit 124\)")
 
 
 def candidate_lines(path):
@@ -52,8 +76,8 @@ def mutate(text, rng_order):
 
 def shuffled(items, seed, tag):
     """Shuffle lines with shuf, seeded so a draw can be repeated."""
-    source = os.path.join("build", "mutants", f"seed-{tag}")
-    os.makedirs(os.path.dirname(source), exist_ok=True)
+    source = os.path.join(WORK, f"seed-{tag.replace('/', '_')}")
+    os.makedirs(WORK, exist_ok=True)
     with open(source, "wb") as handle:
         block = hashlib.sha256(f"{seed}:{tag}".encode()).digest()
         for _ in range(4096):
@@ -85,6 +109,7 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
+    taken_text = {(row["file"], row["old"]) for row in rows}
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     added = []
     for klass, want in (("control", args.count - args.count // 2), ("data", args.count // 2)):
@@ -102,80 +127,348 @@ def draw(args):
             order = [int(i) for i in shuffled([str(i) for i in range(len(OPERATORS))],
                                               args.seed, entry)]
             mutant = mutate(text, order)
-            if mutant is None or mutant == text:
+            if mutant is None or mutant == text or (path, text.strip()) in taken_text:
                 continue
             added.append({"id": f"M{next_id:02d}", "unit": args.unit, "class": klass,
                           "file": path, "line": number, "old": text.strip(),
                           "new": mutant.strip(), "test": args.test, "waiver": ""})
+            taken_text.add((path, text.strip()))
             next_id += 1
             want -= 1
+    if want:
+        print(f"draw: only {args.count - want} lines of {args.count} found for {args.unit}")
     write_table(rows + added)
     for row in added:
         print(f"drew {row['id']} {row['file']}:{row['line']} ({row['class']})")
+    return 0
 
 
-def run_one(row, timeout):
-    work = os.path.abspath(os.path.join("build", "mutants", row["id"]))
+# ---------------------------------------------------------------------------------------------
+# Running
+
+def snapshot():
+    """Copy the tracked files of the working tree, so the table and the RTL agree."""
+    tree = os.path.join(WORK, "tree")
+    shutil.rmtree(tree, ignore_errors=True)
+    os.makedirs(tree)
+    files = subprocess.run(["git", "ls-files", "-z"], capture_output=True, check=True).stdout
+    subprocess.run(["tar", "--null", "-T", "-", "-cf", os.path.join(WORK, "tree.tar")],
+                   input=files, check=True)
+    subprocess.run(["tar", "-xf", os.path.join(WORK, "tree.tar"), "-C", tree], check=True)
+    return tree
+
+
+def locate(row, tree):
+    """Find the row's old text: at its line, else moved to a unique line of the same file."""
+    path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return None, f"{row['file']} is gone"
+    lines = open(path).read().split("\n")
+    recorded = int(row["line"])
+    if recorded <= len(lines) and lines[recorded - 1].strip() == row["old"]:
+        return recorded, ""
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None, f"its text is gone from {row['file']}"
+    if len(matches) == 1:
+        return matches[0], f"moved from line {recorded} to {matches[0]}"
+    nearest = min(matches, key=lambda number: abs(number - recorded))
+    return nearest, (f"moved from line {recorded}, text found on lines "
+                     f"{', '.join(map(str, matches))}, nearest {nearest} taken")
+
+
+def copy_tree(tree, work):
+    """Link a copy of the snapshot; files are replaced, never written in place."""
     shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    archive = subprocess.run(["git", "archive", "--format=tar", "HEAD"], capture_output=True,
-                             check=True).stdout
-    subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
+    subprocess.run(["cp", "-al", tree, work], check=True)
+
+
+def replace_line(work, row, number, text):
     path = os.path.join(work, row["file"])
     lines = open(path).read().split("\n")
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
-        return row, "gone", "line text no longer matches"
-    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"]
-    open(path, "w").write("\n".join(lines))
-    env = dict(os.environ, BUILD=os.path.join(work, "build"), ROOT=work)
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                           "-f", "rtl/build_4sm_64k.f", "--top-module", "imd_top"],
-                          cwd=work, capture_output=True, text=True)
-    if lint.returncode != 0:
-        return row, "nobuild", lint.stderr.strip().splitlines()[0] if lint.stderr else ""
+    original = lines[number - 1]
+    indent = original[:len(original) - len(original.lstrip())]
+    lines[number - 1] = indent + text
+    os.unlink(path)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+
+def guarded(row):
+    """Return the mutant line switched on at run time by its number, or None for other shapes."""
+    number = int(row["id"][1:])
+    select = f"(imd_mutant_pkg::selected == {number})"
+    old = row["old"].split("//")[0].strip()
+    new = row["new"].split("//")[0].strip()
+    if old.startswith("assign ") and new.startswith("assign "):
+        old_lhs, old_rhs = split_assignment(old[len("assign "):])
+        new_lhs, new_rhs = split_assignment(new[len("assign "):])
+        if old_lhs and old_lhs == new_lhs:
+            return f"assign {old_lhs} = {select} ? ({new_rhs}) : ({old_rhs});"
+        return None
+    condition = re.match(r"^((?:end\s+)?(?:else\s+)?if\s*)\((.*)\)(\s*begin)$", old)
+    if condition:
+        changed = re.match(r"^((?:end\s+)?(?:else\s+)?if\s*)\((.*)\)(\s*begin)$", new)
+        if changed and changed.group(1) == condition.group(1):
+            return (f"{condition.group(1)}({select} ? ({changed.group(2)}) : "
+                    f"({condition.group(2)})){condition.group(3)}")
+        return None
+    statement = re.compile(r"^[\w.\[\]:+\-' ]+(<=|=)[^=].*;$")
+    if statement.match(old) and statement.match(new) and not re.match(r"^(if|else|case)\b", old):
+        return f"begin if {select} {new} else {old} end"
+    return None
+
+
+def split_assignment(text):
+    match = re.match(r"^([^=]+?)\s*=(?!=)\s*(.*);$", text)
+    return (match.group(1).strip(), match.group(2)) if match else (None, None)
+
+
+def selector_package(work):
+    """Append the run-time mutant selector to the copy's package file."""
+    path = os.path.join(work, "rtl", "imd_pkg.sv")
+    text = open(path).read()
+    os.unlink(path)
+    select_file = os.path.join(work, "mutant.selected")
+    with open(path, "w") as handle:
+        handle.write(text + f"""
+package imd_mutant_pkg;
+  function automatic int unsigned read_selected();
+    int fd;
+    int unsigned value;
+    value = 0;
+    fd = $fopen("{select_file}", "r");
+    if (fd != 0) begin
+      void'($fscanf(fd, "%d", value));
+      $fclose(fd);
+    end
+    return value;
+  endfunction
+  int unsigned selected = read_selected();
+endpackage
+""")
+    return select_file
+
+
+def lint(work):
+    result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                             "-f", LINT_BUILD, "--top-module", "imd_top"],
+                            cwd=work, capture_output=True, text=True)
+    if result.returncode == 0:
+        return ""
+    errors = [line for line in result.stderr.splitlines() if line.startswith("%Error")]
+    return (errors or result.stderr.splitlines() or ["lint failed"])[0]
+
+
+def run_in_group(command, cwd, env, timeout):
+    """Run one command in its own process group; on a time-out end the whole group."""
+    process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        test = subprocess.run(["make", "--no-print-directory"] + row["test"].split(), cwd=work, env=env,
-                              capture_output=True, text=True, timeout=timeout)
+        output, _ = process.communicate(timeout=timeout)
+        return process.returncode, output, False
     except subprocess.TimeoutExpired:
-        return row, "survived", "wall-clock time-out, which is no kill"
-    output = test.stdout + test.stderr
-    if re.search(r"FAIL .*\(build|did not build|build failed", output):
-        return row, "nobuild", "test build failed"
-    if test.returncode != 0:
-        return row, "killed", ""
-    return row, "survived", ""
+        os.killpg(process.pid, signal.SIGTERM)
+        try:
+            output, _ = process.communicate(timeout=30)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            output, _ = process.communicate()
+        return None, output, True
+
+
+def verdict(code, output, timed_out, timeout):
+    if timed_out:
+        return "no verdict", f"wall-clock time-out after {timeout} s, which is no kill"
+    if BUILD_FAILED.search(output):
+        return "no verdict", "the test build failed, which is no kill"
+    if TEST_TIMED_OUT.search(output):
+        return "no verdict", "a test hit its wall-clock limit, which is no kill"
+    if code != 0:
+        return "killed", ""
+    return "survived", ""
+
+
+def equivalence(row, gold, gate, log, timeout):
+    """Prove the mutated module equivalent to the original with eqy."""
+    path = os.path.join(gate, row["file"])
+    module = re.search(r"^\s*module\s+(\w+)", open(path).read(), re.M)
+    if not module:
+        return None, "", False
+    script = os.path.join(os.path.dirname(log), "equiv.eqy")
+    extra = os.path.join(gold, "dv", "mutants", f"{row['id']}.eqy")
+    read = "read_slang -D SYNTHESIS -f {0}/rtl/imd.f --top {1}\nprep -top {1}\n"
+    with open(script, "w") as handle:
+        handle.write(f"[gold]\n{read.format(gold, module.group(1))}\n")
+        handle.write(f"[gate]\n{read.format(gate, module.group(1))}\n")
+        handle.write(open(extra).read() if os.path.exists(extra) else
+                     "[strategy sat]\nuse sat\ndepth 5\n")
+    code, output, timed_out = run_in_group(
+        ["eqy", "-f", script, "-d", os.path.join(os.path.dirname(log), "eqy")],
+        os.path.dirname(log), None, timeout)
+    return code, output, timed_out
+
+
+def run_group(rows, tree, timeout, shared):
+    """Run the rows that share one test build; yields (row, verdict, note)."""
+    key = rows[0]["_group"]
+    results = []
+    if shared:
+        work = os.path.join(WORK, f"group-{key}")
+        copy_tree(tree, work)
+        select_file = selector_package(work)
+        for row in rows:
+            replace_line(work, row, row["_number"], row["_guarded"])
+        env = dict(os.environ, BUILD=os.path.join(work, "build"), ROOT=work)
+
+        # Build once and check that the copy passes every test with no mutant selected
+        with open(select_file, "w") as handle:
+            handle.write("0\n")
+        print(f"mutants: building {key} with {len(rows)} mutants, none selected", flush=True)
+        tests = sorted({row["test"] for row in rows})
+        for test in tests:
+            code, output, timed_out = run_in_group(["make", "--no-print-directory"] +
+                                                   test.split(), work, env, timeout)
+            open(os.path.join(work, "baseline.log"), "a").write(output)
+            result, note = verdict(code, output, timed_out, timeout)
+            if BUILD_FAILED.search(output):
+                print(f"mutants: shared build of {key} failed, building each row alone",
+                      flush=True)
+                return run_group(rows, tree, timeout, False)
+            if result != "survived":
+                note = note or f"the copy with no mutant selected fails {test}"
+                return [(row, "no verdict", note) for row in rows]
+
+        # Select each mutant in turn
+        for row in rows:
+            with open(select_file, "w") as handle:
+                handle.write(f"{int(row['id'][1:])}\n")
+            print(f"mutants: running {row['id']} in the shared build of {key}", flush=True)
+            code, output, timed_out = run_in_group(["make", "--no-print-directory"] +
+                                                   row["test"].split(), work, env, timeout)
+            open(os.path.join(work, f"{row['id']}.log"), "w").write(output)
+            results.append((row,) + verdict(code, output, timed_out, timeout))
+        return results
+    for row in rows:
+        work = row["_work"]
+        env = dict(os.environ, BUILD=os.path.join(work, "build"), ROOT=work)
+        problem = lint(work)
+        if problem:
+            results.append((row, "leaves", f"it does not build: {problem}"))
+            continue
+        print(f"mutants: running {row['id']} alone", flush=True)
+        if row["test"].split()[0] == "eqy":
+            code, output, timed_out = equivalence(row, tree, work,
+                                                  os.path.join(work, "eqy.log"), timeout)
+            open(os.path.join(work, f"{row['id']}.log"), "w").write(output or "")
+            if code is None and not timed_out:
+                results.append((row, "no verdict", "no module found for the proof"))
+            elif timed_out:
+                results.append((row, "no verdict", f"proof timed out after {timeout} s"))
+            elif code == 0:
+                results.append((row, "equivalent", "proved equivalent by eqy"))
+            else:
+                results.append((row, "survived", "eqy found no proof, see the log"))
+            continue
+        code, output, timed_out = run_in_group(["make", "--no-print-directory"] +
+                                               row["test"].split(), work, env, timeout)
+        open(os.path.join(work, f"{row['id']}.log"), "w").write(output)
+        results.append((row,) + verdict(code, output, timed_out, timeout))
+    return results
+
+
+def group_key(test):
+    """Rows whose make calls differ only in the test selection share one build."""
+    words = [word for word in test.split() if not word.startswith(("TOP_CASES=", "TOP_ONLY="))]
+    return re.sub(r"[^\w]+", "_", "_".join(words)).strip("_")
 
 
 def run(args):
-    rows = [row for row in read_table() if not args.only or row["id"] in args.only]
-    survivors = 0
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, verdict, note in pool.map(lambda r: run_one(r, args.timeout), rows):
-            label = f"mutant-{row['id']}"
-            if verdict == "killed":
-                print(f"PASS {label} killed by {row['test']}", flush=True)
-            elif row["waiver"]:
-                print(f"PASS {label} waived: {row['waiver']}", flush=True)
-            else:
-                survivors += 1
-                print(f"FAIL {label} {verdict} {row['file']}:{row['line']} {note}", flush=True)
-    return 1 if survivors else 0
+    table = read_table()
+    rows = [row for row in table if not args.only or row["id"] in args.only]
+    unknown = set(args.only) - {row["id"] for row in rows}
+    failures = 0
+    for name in sorted(unknown):
+        print(f"FAIL mutant-{name} is not in the table", flush=True)
+        failures += 1
+    print(f"mutants: copying the tree and applying {len(rows)} mutants", flush=True)
+    tree = snapshot()
+    leaving = {}
+
+    # Find each row and apply it to its own copy
+    located = []
+    for row in rows:
+        number, note = locate(row, tree)
+        if number is None:
+            leaving[row["id"]] = note
+            continue
+        if number != int(row["line"]):
+            print(f"mutants: {row['id']} {note}", flush=True)
+            row["line"] = str(number)
+        row["_number"] = number
+        row["_work"] = os.path.join(WORK, row["id"])
+        copy_tree(tree, row["_work"])
+        replace_line(row["_work"], row, number, row["new"])
+        located.append(row)
+
+    runnable = located
+
+    # Group rows that can share one build with the mutant picked at run time
+    groups = {}
+    for row in runnable:
+        row["_guarded"] = None if row["test"].split()[0] == "eqy" else guarded(row)
+        row["_group"] = group_key(row["test"]) if row["_guarded"] else row["id"]
+        groups.setdefault(row["_group"], []).append(row)
+    work_items = [(rows_of_group, len(rows_of_group) > 1 and not args.alone)
+                  for rows_of_group in groups.values()]
+    work_items.sort(key=lambda item: -len(item[0]))
+    print(f"mutants: {len(runnable)} mutants in {len(work_items)} builds", flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_group, items, tree, args.timeout, shared)
+                   for items, shared in work_items]
+        for future in concurrent.futures.as_completed(futures):
+            for row, result, note in future.result():
+                label = f"mutant-{row['id']}"
+                where = f"{row['file']}:{row['line']}"
+                if result == "leaves":
+                    leaving[row["id"]] = note
+                elif result == "killed":
+                    print(f"PASS {label} killed by {row['test']}", flush=True)
+                elif result == "equivalent":
+                    print(f"PASS {label} {note}", flush=True)
+                elif row["waiver"] and result == "survived":
+                    print(f"PASS {label} waived: {row['waiver']}", flush=True)
+                else:
+                    failures += 1
+                    print(f"FAIL {label} {result} {where} {note}".rstrip(), flush=True)
+
+    # Update the table: moved lines and rows that leave
+    for name, reason in sorted(leaving.items()):
+        print(f"mutants: {name} leaves the table because {reason}", flush=True)
+    updated = []
+    for row in table:
+        if row["id"] in leaving:
+            continue
+        updated.append({field: row[field] for field in FIELDS})
+    write_table(updated)
+    return 1 if failures else 0
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
     sub = parser.add_subparsers(dest="command", required=True)
-    d = sub.add_parser("draw")
+    d = sub.add_parser("draw", help="append a unit's share of rows to the table")
     d.add_argument("--unit", required=True)
-    d.add_argument("--test", required=True)
+    d.add_argument("--test", required=True, help="make call that the rows run against")
     d.add_argument("--count", type=int, required=True)
     d.add_argument("--seed", default="imd")
     d.add_argument("files", nargs="+")
-    r = sub.add_parser("run")
-    r.add_argument("--jobs", type=int, default=4)
-    r.add_argument("--timeout", type=int, default=600)
+    r = sub.add_parser("run", help="run the rows against their tests")
+    r.add_argument("--jobs", type=int, default=4, help="builds at once")
+    r.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per run")
+    r.add_argument("--alone", action="store_true", help="build every row on its own")
     r.add_argument("only", nargs="*")
     args = parser.parse_args()
     sys.exit(draw(args) if args.command == "draw" else run(args))
