@@ -33,19 +33,27 @@ TOP_CONFIGS := $(TOP_GIVEN)
 TOP_DEFINES_$(TOP_GIVEN) := $(CONFIG_DEFINES)
 endif
 
-# Test list: label, test, seed, configuration group, extra plusargs
+# Test list: label, test, seed, configuration group, extra plusargs. Tests of the group "all"
+# run on every build of the matrix but the 16-SM one, which runs the group "full" (the throughput
+# measurements) and the tests of TOP_FULL_ALSO. TOP_ONLY picks labels out of the list.
 TOP_CASES := dv/tests/cases/top_tests.txt
-top_cases = $(shell awk -v c=$(1) '!/^\#/ && NF >= 4 && ($$4 == "all" || $$4 == c) {print $$1}' $(TOP_CASES))
+TOP_FULL_ALSO := latency random
+TOP_ONLY ?=
+top_cases = $(shell awk -v c=$(1) '!/^\#/ && NF >= 4 && $$4 == c {print $$1}' $(TOP_CASES))
 top_case_field = $(shell awk -v l=$(2) -v n=$(3) '!/^\#/ && $$1 == l {print $$n; exit}' $(TOP_CASES))
-top_group = $(if $(filter 16sm_256k,$(1)),full,small)
+top_full = $(filter 16sm_256k,$(1))
+top_list = $(if $(call top_full,$(1)),$(call top_cases,full) $(filter $(TOP_FULL_ALSO),$(call top_cases,all)),\
+  $(call top_cases,all))
+top_select = $(if $(TOP_ONLY),$(filter $(subst $(comma), ,$(TOP_ONLY)),$(1)),$(1))
 
-TOP_RESULTS := $(foreach c,$(TOP_CONFIGS),$(foreach t,$(call top_cases,$(call top_group,$(c))),\
+TOP_RESULTS := $(foreach c,$(TOP_CONFIGS),$(foreach t,$(call top_select,$(call top_list,$(c))),\
   $(BUILD)/top_$(c)/$(t).result))
 
 .PHONY: test-top top-build top-force
 .SECONDARY:
 
 test-top: $(TOP_RESULTS)
+	@$(if $(TOP_RESULTS),,echo "FAIL test-top: no test in $(TOP_CASES) matches '$(TOP_ONLY)'"; exit 1)
 	@cat $(TOP_RESULTS) > $(BUILD)/top-summary.txt
 	@echo "top: $$(grep -c '^PASS' $(BUILD)/top-summary.txt) passed, $$(grep -c '^FAIL' $(BUILD)/top-summary.txt) failed, summary in build/top-summary.txt"
 	@! grep -q '^FAIL' $(BUILD)/top-summary.txt
