@@ -6,10 +6,14 @@ TOP_TB_DEPS := $(TOP_TB_SOURCES) dv/tb/imd_tb_tests.svh dv/tests/cases/top_tests
 TOP_RTL ?= -f $(RTL_F)
 TOP_RTL_DEPS ?= $(wildcard rtl/*.sv rtl/*.f)
 # Verilator inlines every task and function at each call site and unrolls short loops, which
-# turns the lane loops of the tests into megabytes of C++; the unroll limit keeps the build short
-TOP_VERILATOR_FLAGS := $(VERILATOR_FLAGS) -Wno-lint -Wno-style -Wno-TIMESCALEMOD --unroll-count 4 \
-  --top-module imd_tb_top +incdir+dv/tb
+# turns the lane loops of the tests into megabytes of C++; the unroll limit keeps the build short.
+# Code that runs once (constructors, random initial values) is a third of the C++ and compiles
+# at -O0, which halves its compile time and costs nothing at run time.
+TOP_VERILATOR_FLAGS := $(VERILATOR_CORE_FLAGS) -Wno-lint -Wno-style -Wno-TIMESCALEMOD --unroll-count 4 \
+  --top-module imd_tb_top +incdir+dv/tb -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 TOP_TIMEOUT ?= 600
+# The 16-SM build and its tests are the longest chain of CI, so its compile can take more jobs
+TOP_BUILD_JOBS ?= $(BUILD_JOBS)
 
 # Build configurations of the matrix
 TOP_CONFIGS := 16sm_256k 4sm_64k 7sm_96k 2sm_128k 8sm_nofeat
@@ -65,7 +69,8 @@ $(BUILD)/top_%/Vimd_tb_top: $(TOP_TB_DEPS) $(TOP_RTL_DEPS)
 	@mkdir -p $(BUILD)/top_$*
 	@echo "top: building $*"
 	@rm -f $@ $(BUILD)/top_$*/build.failed
-	@$(VERILATOR) $(TOP_VERILATOR_FLAGS) --binary $(TOP_DEFINES_$*) $(TOP_RTL) $(TOP_TB_SOURCES) \
+	@$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(if $(call top_full,$*),--build-jobs $(TOP_BUILD_JOBS)) \
+	  --binary $(TOP_DEFINES_$*) $(TOP_RTL) $(TOP_TB_SOURCES) \
 	  -Mdir $(BUILD)/top_$*/obj -o ../Vimd_tb_top > $(BUILD)/top_$*/build.log 2>&1 || \
 	  { echo "top: build of $* failed, see build/top_$*/build.log"; tail -20 $(BUILD)/top_$*/build.log; \
 	    touch $(BUILD)/top_$*/build.failed; printf '#!/bin/sh\nexit 1\n' > $@; chmod +x $@; }

@@ -11,8 +11,9 @@ Run every row, or the rows named, against its test:
 
     python3 scripts/mutants.py run [--jobs N] [M09 M10 ...]
 
-The test column is a make call in a copy of the tree, or "eqy" for an equivalence proof
-of the mutated module against the original. A row whose line has moved is found by its old
+The test column is a make call in a copy of the tree, "eqy" for an equivalence proof of the
+mutated module against the original with the settings in dv/mutants/<id>.eqy, or "equiv" for
+the Yosys script dv/mutants/<id>.ys, which reads the original from gold/ and the copy from gate/. A row whose line has moved is found by its old
 text in the same file and its line number is updated in the table. A row leaves the table
 only when its text is gone from the file or the mutated RTL does not build.
 """
@@ -294,19 +295,37 @@ def equivalence(row, gold, gate, log, timeout):
     path = os.path.join(gate, row["file"])
     module = re.search(r"^\s*module\s+(\w+)", open(path).read(), re.M)
     if not module:
-        return None, "", False
-    script = os.path.join(os.path.dirname(log), "equiv.eqy")
+        return None, f"no module in {row['file']}", False
+    # Read each tree by absolute paths from a folder that holds neither, so no path resolves
+    # into the wrong tree
+    proof = os.path.join(os.path.dirname(log), "proof")
+    os.makedirs(proof, exist_ok=True)
+    script = os.path.join(proof, "equiv.eqy")
     extra = os.path.join(gold, "dv", "mutants", f"{row['id']}.eqy")
-    read = "read_slang -D SYNTHESIS -f {0}/rtl/imd.f --top {1}\nprep -top {1}\n"
+    if not os.path.exists(extra):
+        return None, f"no proof settings in dv/mutants/{row['id']}.eqy", False
+    read = ("read_slang -D SYNTHESIS --dir-prefix {0}/ -f {0}/rtl/imd.f --top {1}\n"
+            "prep -top {1}\n")
     with open(script, "w") as handle:
         handle.write(f"[gold]\n{read.format(gold, module.group(1))}\n")
         handle.write(f"[gate]\n{read.format(gate, module.group(1))}\n")
-        handle.write(open(extra).read() if os.path.exists(extra) else
-                     "[strategy sat]\nuse sat\ndepth 5\n")
-    code, output, timed_out = run_in_group(
-        ["eqy", "-f", script, "-d", os.path.join(os.path.dirname(log), "eqy")],
-        os.path.dirname(log), None, timeout)
-    return code, output, timed_out
+        handle.write(open(extra).read())
+    return run_in_group(["eqy", "-f", script, "-d", os.path.join(proof, "eqy")], proof, None,
+                        timeout)
+
+
+def induction(row, gold, gate, timeout):
+    """Run the row's own Yosys equivalence script on the original (gold) and mutated (gate) trees."""
+    script = os.path.join(gold, "dv", "mutants", f"{row['id']}.ys")
+    if not os.path.exists(script):
+        return None, f"no proof script dv/mutants/{row['id']}.ys", False
+    proof = os.path.join(gate, "proof")
+    os.makedirs(proof, exist_ok=True)
+    for name, target in (("gold", gold), ("gate", gate)):
+        if not os.path.islink(os.path.join(proof, name)):
+            os.symlink(target, os.path.join(proof, name))
+    return run_in_group(["yosys", "-q", "-l", "equiv.log", "-s", script], proof,
+                        dict(os.environ, TMPDIR="/tmp"), timeout)
 
 
 def run_group(rows, tree, timeout, shared):
@@ -357,12 +376,24 @@ def run_group(rows, tree, timeout, shared):
             results.append((row, "leaves", f"it does not build: {problem}"))
             continue
         print(f"mutants: running {row['id']} alone", flush=True)
+        if row["test"].split()[0] == "equiv":
+            code, output, timed_out = induction(row, tree, work, timeout)
+            open(os.path.join(work, f"{row['id']}.log"), "w").write(output or "")
+            if code is None and not timed_out:
+                results.append((row, "no verdict", output))
+            elif timed_out:
+                results.append((row, "no verdict", f"proof timed out after {timeout} s"))
+            elif code == 0:
+                results.append((row, "equivalent", "proved equivalent by induction in Yosys"))
+            else:
+                results.append((row, "survived", "the induction found no proof, see the log"))
+            continue
         if row["test"].split()[0] == "eqy":
             code, output, timed_out = equivalence(row, tree, work,
                                                   os.path.join(work, "eqy.log"), timeout)
             open(os.path.join(work, f"{row['id']}.log"), "w").write(output or "")
             if code is None and not timed_out:
-                results.append((row, "no verdict", "no module found for the proof"))
+                results.append((row, "no verdict", output))
             elif timed_out:
                 results.append((row, "no verdict", f"proof timed out after {timeout} s"))
             elif code == 0:
@@ -416,7 +447,7 @@ def run(args):
     # Group rows that can share one build with the mutant picked at run time
     groups = {}
     for row in runnable:
-        row["_guarded"] = None if row["test"].split()[0] == "eqy" else guarded(row)
+        row["_guarded"] = None if row["test"].split()[0] in ("eqy", "equiv") else guarded(row)
         row["_group"] = group_key(row["test"]) if row["_guarded"] else row["id"]
         groups.setdefault(row["_group"], []).append(row)
     work_items = [(rows_of_group, len(rows_of_group) > 1 and not args.alone)
@@ -443,13 +474,16 @@ def run(args):
                     failures += 1
                     print(f"FAIL {label} {result} {where} {note}".rstrip(), flush=True)
 
-    # Update the table: moved lines and rows that leave
+    # Update the table as it stands now: moved lines and rows that leave
     for name, reason in sorted(leaving.items()):
         print(f"mutants: {name} leaves the table because {reason}", flush=True)
+    moved = {row["id"]: row["line"] for row in located}
     updated = []
-    for row in table:
+    for row in read_table():
         if row["id"] in leaving:
             continue
+        if row["id"] in moved:
+            row["line"] = moved[row["id"]]
         updated.append({field: row[field] for field in FIELDS})
     write_table(updated)
     return 1 if failures else 0
