@@ -4,6 +4,10 @@ SHELL := /bin/bash
 ROOT := $(abspath .)
 BUILD := $(ROOT)/build
 JOBS ?= $(shell nproc)
+# Jobs at once for CI: one per core, at most one per 3 GB of memory, because a 16-SM lint or
+# elaboration takes 3 GB and a C++ compile of the 16-SM testbench 1.5 GB
+MEM_GB := $(shell awk '/^MemTotal/ {print int(($$2 + 524288) / 1048576)}' /proc/meminfo)
+CI_JOBS ?= $(shell n=$(JOBS); m=$$(( $(MEM_GB) / 3 )); [ $$m -lt 1 ] && m=1; echo $$(( n < m ? n : m )))
 
 # Build configuration
 CLUSTER_SMS ?= 16
@@ -25,11 +29,13 @@ CONFIG_GIVEN := $(strip $(foreach v,CLUSTER_SMS SMEM_KIB BANKS TRACKERS FEATURES
 RTL_F := rtl/imd.f
 SHIPPED_BUILDS := default 4sm_64k nofeat 7sm_16b
 VERILATOR ?= verilator
-VERILATOR_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-  -O2 --build-jobs 2 -CFLAGS -O1
+BUILD_JOBS ?= 2
+VERILATOR_CORE_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+  -O2 --build-jobs $(BUILD_JOBS)
+VERILATOR_FLAGS := $(VERILATOR_CORE_FLAGS) -CFLAGS -O1
 
-export ROOT BUILD CONFIG_DEFINES CONFIG_GIVEN RTL_F VERILATOR VERILATOR_FLAGS \
-  CLUSTER_SMS SMEM_KIB BANKS TRACKERS FEATURES
+export ROOT BUILD CONFIG_DEFINES CONFIG_GIVEN RTL_F VERILATOR VERILATOR_FLAGS VERILATOR_CORE_FLAGS \
+  CLUSTER_SMS SMEM_KIB BANKS TRACKERS FEATURES BUILD_JOBS
 
 .PHONY: all lint elab test test-units ci model mutants synth pnr clean
 
@@ -53,9 +59,12 @@ lint-%:
 	  && slang -q -f rtl/build_$*.f --top imd_top \
 	  && echo "PASS lint-$*" || { echo "FAIL lint-$*"; exit 1; }
 
-# Elaborate in Yosys and refuse latches, loops, undriven and multiply driven nets
+# Elaborate in Yosys and refuse latches, loops, undriven and multiply driven nets. The slang
+# frontend makes one module per node instance, and every instance is the same module, so all
+# nodes but the first become black boxes before the checks, which cost most of the time.
 ELAB_BUILDS := default 4sm_64k
 ELAB_SCRIPT = read_slang -D SYNTHESIS --keep-hierarchy -f rtl/build_$(1).f --top imd_top; \
+  blackbox imd_node\$$* imd_node\$$imd_top.g_node?0?.u_node %d; \
   hierarchy -check -top imd_top; proc; opt_clean; check -assert; \
   select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
 
@@ -72,14 +81,25 @@ test: test-units test-top
 
 test-units: test-router test-target test-alu test-ctrl
 
-# Run the CI stages one after another, keeping on past a failure. Parallel jobs are capped
-# because a testbench build of the target takes up to 6 GB in the C++ compiler.
-CI_JOBS ?= 3
+# Run the CI stages, keeping on past a failure, and print the time of each. Lint and
+# elaboration run beside the tests because their long jobs are single-threaded. Half the jobs
+# go to the tests, because one test job can run two compilers. The 16-SM testbench compiles
+# with more jobs than the others, because its build and tests are the longest chain.
+STATIC_JOBS = $(shell echo $$(( $(CI_JOBS) < 2 ? $(CI_JOBS) : 2 )))
+TEST_JOBS = $(shell echo $$(( $(CI_JOBS) / 2 > 1 ? $(CI_JOBS) / 2 : 1 )))
 ci:
-	@failed=0; \
-	$(MAKE) --no-print-directory -k -j$(CI_JOBS) lint elab || failed=1; \
-	$(MAKE) --no-print-directory -k -j$(CI_JOBS) test || failed=1; \
-	$(MAKE) --no-print-directory -k mutants MUTANT_JOBS=2 || failed=1; \
+	@failed=0; start=$$(date +%s); \
+	stage() { name=$$1; shift; begin=$$(date +%s); "$$@" || failed=1; \
+	  echo "ci: stage $$name took $$(( $$(date +%s) - begin )) s"; [ $$failed -eq 0 ]; }; \
+	echo "ci: $(CI_JOBS) jobs ($(JOBS) cores, $(MEM_GB) GB)"; mkdir -p $(BUILD); \
+	stage "lint and elab" $(MAKE) --no-print-directory -k -j$(STATIC_JOBS) lint elab \
+	  > $(BUILD)/ci-static.log 2>&1 & \
+	static=$$!; \
+	stage test $(MAKE) --no-print-directory -k -j$(TEST_JOBS) test TOP_BUILD_JOBS=$(TEST_JOBS) \
+	  || failed=1; \
+	wait $$static || failed=1; cat $(BUILD)/ci-static.log; \
+	stage mutants $(MAKE) --no-print-directory -k mutants MUTANT_JOBS=$(TEST_JOBS) || failed=1; \
+	echo "ci: all stages took $$(( $$(date +%s) - start )) s"; \
 	exit $$failed
 
 clean:
