@@ -252,13 +252,14 @@ endpackage
 
 
 def lint(work):
+    """Return the first compile error of the mutated RTL, "" if it builds, None if lint crashed."""
     result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                              "-f", LINT_BUILD, "--top-module", "imd_top"],
                             cwd=work, capture_output=True, text=True)
     if result.returncode == 0:
         return ""
     errors = [line for line in result.stderr.splitlines() if line.startswith("%Error")]
-    return (errors or result.stderr.splitlines() or ["lint failed"])[0]
+    return errors[0] if errors else None
 
 
 def run_in_group(command, cwd, env, timeout):
@@ -372,6 +373,9 @@ def run_group(rows, tree, timeout, shared):
         work = row["_work"]
         env = dict(os.environ, BUILD=os.path.join(work, "build"), ROOT=work)
         problem = lint(work)
+        if problem is None:
+            results.append((row, "no verdict", "Verilator stopped without an error message"))
+            continue
         if problem:
             results.append((row, "leaves", f"it does not build: {problem}"))
             continue
