@@ -82,7 +82,7 @@ test: test-units test-top
 test-units: test-router test-target test-alu test-ctrl
 
 # Run the CI stages, keeping on past a failure, and print the time of each. Lint and
-# elaboration run beside the tests because their long jobs are single-threaded. Half the jobs
+# elaboration run beside the tests and mutants because their long jobs are single-threaded. Half the jobs
 # go to the tests, because one test job can run two compilers. The 16-SM testbench compiles
 # with more jobs than the others, because its build and tests are the longest chain.
 STATIC_JOBS = $(shell echo $$(( $(CI_JOBS) < 2 ? $(CI_JOBS) : 2 )))
@@ -97,8 +97,8 @@ ci:
 	static=$$!; \
 	stage test $(MAKE) --no-print-directory -k -j$(TEST_JOBS) test TOP_BUILD_JOBS=$(TEST_JOBS) \
 	  || failed=1; \
-	wait $$static || failed=1; cat $(BUILD)/ci-static.log; \
 	stage mutants $(MAKE) --no-print-directory -k mutants MUTANT_JOBS=$(TEST_JOBS) || failed=1; \
+	wait $$static || failed=1; cat $(BUILD)/ci-static.log; \
 	echo "ci: all stages took $$(( $$(date +%s) - start )) s"; \
 	exit $$failed
 
