@@ -67,21 +67,21 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, eqy, GNU make, g++ and
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped builds (default, 4 SMs with 64 KiB, no features, 7 SMs with 16 banks), waivers in `rtl/lint.vlt` |
-| `make elab` | Yosys reads the default and 4-SM builds and refuses latches, combinational loops, undriven and multiply driven nets |
+| `make elab` | Yosys reads the default and 4-SM builds, checks the top level and the first node (every node is the same module), and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | unit testbenches (router, target with atomic pipeline, arithmetic and SECDED, control) and the top-level tests on every build of the matrix |
-| `make mutants` | the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test on a copy of the RTL or proved equivalent with eqy |
+| `make mutants` | the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test on a copy of the RTL or proved equivalent in Yosys or eqy |
 | `make model` | the two Murphi protocol models (outside CI; installs rumur) |
 
-`make ci` runs `lint` and `elab` beside `test`, then `mutants`, and prints the time of each stage. It runs one job per core, but no more than one per 3 GB of memory, because a 16-SM lint, a 16-SM elaboration or a target testbench build each take about 3 GB. Set `CI_JOBS` to change the count.
+`make ci` runs `lint` and `elab` beside `test` and then `mutants`, and prints the time of each stage. It runs one job per core, but no more than one per 3 GB of memory, because a 16-SM lint or elaboration takes about 3 GB. Set `CI_JOBS` to change the count.
 
 The top-level matrix runs every test of `dv/tests/cases/top_tests.txt` on the 2-, 4-, 7- and 8-SM builds. The 16-SM build runs the throughput measurements (`alltoall`, `permutation`, `share`), `latency` and `random`. To run a few tests of one build, name them, for example `make test-top CLUSTER_SMS=4 SMEM_KIB=64 TOP_ONLY=random,sizes`.
 
-A mutant row names a make call or `eqy`. Rows that share a test build are compiled into one copy of the RTL and picked at run time, and that copy must first pass its tests with no mutant picked. A test that fails, including on the testbench's cycle limit, kills the mutant. A failed build or a wall-clock time-out gives no verdict and fails the row. When a row's line has moved, the run finds the old text in the same file, runs it there and writes the new line number into the table, which you then commit. A row leaves the table only when its text is gone or the mutated RTL does not build, and the run says so. When a unit lands, draw its share with its own files and test, which only appends rows:
+A mutant row names a make call, or `eqy` or `equiv` for an equivalence proof whose settings are in `dv/mutants/` under the row's name. Rows that share a test build are compiled into one copy of the RTL and picked at run time, and that copy must first pass its tests with no mutant picked. A test that fails, including on the testbench's cycle limit, kills the mutant. A failed build or a wall-clock time-out gives no verdict and fails the row. When a row's line has moved, the run finds the old text in the same file, runs it there and writes the new line number into the table, which you then commit. A row leaves the table only when its text is gone or the mutated RTL does not build, and the run says so. When a unit lands, draw its share with its own files and test, which only appends rows:
 
     python3 scripts/mutants.py draw --unit scope --count 4 \
       --test "test-top CLUSTER_SMS=4 SMEM_KIB=64 TOP_ONLY=fences" rtl/imd_scope.sv
 
-The table gives the cost of the expensive jobs on this tree, measured one by one. The machine was shared with other builds, which made wall-clock times three to ten times the CPU times, so the figures are CPU time. `make ci` prints the wall time of each stage when you run it.
+The table gives the cost of the expensive jobs on this tree, measured one by one. The machine was shared with other builds, which made wall-clock times up to ten times the CPU times, so the figures are CPU time. `make ci` prints the wall time of each stage when you run it.
 
 | Job | Make target | CPU time | Peak memory |
 |---|---|---|---|
@@ -89,7 +89,7 @@ The table gives the cost of the expensive jobs on this tree, measured one by one
 | Lint of the build without features (16 SMs) | `make lint-nofeat` | 195 s | 2.7 GB |
 | Lint of 7 SMs with 16 banks | `make lint-7sm_16b` | 89 s | 1.1 GB |
 | Lint of 4 SMs with 64 KiB | `make lint-4sm_64k` | 56 s | 0.8 GB |
-| Elaboration of one node of the default build | `make elab-default` | 190 s | 0.4 GB |
+| Yosys on the node alone, default build, with the checks of `make elab` | part of `make elab-default` | 190 s | 0.4 GB |
 | Top-level testbench build, 16 SMs, all C++ at `-O1` | `make test-top` | 720 s | 1.5 GB per compiler |
 | Top-level testbench build, 4 SMs, all C++ at `-O1` | `make test-top` | 233 s | 0.8 GB |
 | The 16 tests of the 4-SM build | `make test-top` | 57 s | |
@@ -97,7 +97,7 @@ The table gives the cost of the expensive jobs on this tree, measured one by one
 | Router mutants M01 and M02 in one shared build | `make mutants` | 202 s | |
 | Equivalence proof of M14 | `make mutants` | 21 s | |
 
-Before this change, `make elab` read every node of the default build as its own module and ran the checks sixteen times, which cost more than 15 minutes of CPU and made elaboration the longest job of CI. One C++ file of the node compiles in 17.7 s at `-O1` and 7.6 s at `-O0`, and its run-once part in 9.3 s and 6.1 s.
+When `make elab` ran the checks on all sixteen node modules of the default build, it had used 15 minutes of CPU after 45 minutes of wall time without finishing, which made it the longest job of CI. One C++ file of the node compiles in 17.7 s at `-O1` and 7.6 s at `-O0`, and its run-once part in 9.3 s and 6.1 s.
 
 ## Layout
 
