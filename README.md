@@ -89,6 +89,7 @@ The table gives the cost of the expensive jobs on this tree, measured one by one
 | Lint of the build without features (16 SMs) | `make lint-nofeat` | 195 s | 2.7 GB |
 | Lint of 7 SMs with 16 banks | `make lint-7sm_16b` | 89 s | 1.1 GB |
 | Lint of 4 SMs with 64 KiB | `make lint-4sm_64k` | 56 s | 0.8 GB |
+| Elaboration of 4 SMs with 64 KiB | `make elab-4sm_64k` | 404 s | 0.8 GB |
 | Yosys on the node alone, default build, with the checks of `make elab` | part of `make elab-default` | 190 s | 0.4 GB |
 | Top-level testbench build, 16 SMs, all C++ at `-O1` | `make test-top` | 720 s | 1.5 GB per compiler |
 | Top-level testbench build, 4 SMs, all C++ at `-O1` | `make test-top` | 233 s | 0.8 GB |
