@@ -82,5 +82,24 @@ ci:
 	$(MAKE) --no-print-directory -k mutants MUTANT_JOBS=2 || failed=1; \
 	exit $$failed
 
+# Synthesize each unit on ASAP7 with the OpenROAD flow and time it at the slow corner
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_WORK := $(BUILD)/syn
+SYNTH_UNITS ?= req_agent target req_router rsp_router ctrl \
+  $(foreach u,scope txbar bulk mcast cbar,$(if $(wildcard rtl/imd_$(u).sv),$(u)))
+SYNTH_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+  WORK_HOME=$(SYNTH_WORK) SYNTH_UNIT=$*
+
+synth: $(addprefix synth-,$(SYNTH_UNITS))
+	@python3 syn/table.py $(SYNTH_WORK) $(SYNTH_UNITS)
+
+synth-%:
+	@echo "synth: $* with the OpenROAD flow, log in $(SYNTH_WORK)/logs/asap7/imd/$*"
+	@TMPDIR=/tmp $(SYNTH_FLOW) synth > /dev/null \
+	  || { tail -30 $(SYNTH_WORK)/logs/asap7/imd/$*/1_2_yosys.log; echo "FAIL synth-$*"; exit 1; }
+	@$(SYNTH_FLOW) run RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing > /dev/null \
+	  || { echo "FAIL synth-$* timing"; exit 1; }
+	@echo "PASS synth-$*"
+
 clean:
 	rm -rf $(BUILD)

@@ -14,15 +14,68 @@ module imd_sram_1r1w #(
   input  logic [Width-1:0] wdata_i
 );
 
-  // Behavioural model; a read of the word written in the same cycle returns the old data
-  logic [Width-1:0] memory[Depth];
+  localparam int unsigned MacroWidth = 64;
+  localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
 
-  always_ff @(posedge clk) begin
-    if (write_i) begin
-      memory[write_addr_i] <= wdata_i;
+`ifdef IMD_ASAP7_MACROS
+  localparam bit UseMacro = (Depth <= 128);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro && (Depth <= 64)) begin : g_macro_64
+    logic [Columns*MacroWidth-1:0] wide_wdata;
+    logic [Columns*MacroWidth-1:0] wide_rdata;
+
+    assign wide_wdata = (Columns * MacroWidth)'(wdata_i);
+
+    for (genvar c = 0; c < Columns; c++) begin : g_column
+      fakeregfile_64x64 u_macro (
+        .rclk     (clk),
+        .ren_in   (read_i),
+        .raddr_in (6'(read_addr_i)),
+        .rdata_out(wide_rdata[c*MacroWidth+:MacroWidth]),
+        .wclk     (clk),
+        .wen_in   (write_i),
+        .waddr_in (6'(write_addr_i)),
+        .wdata_in (wide_wdata[c*MacroWidth+:MacroWidth]),
+        .wmask_in ('1)
+      );
     end
-    if (read_i) begin
-      rdata_o <= memory[read_addr_i];
+
+    assign rdata_o = Width'(wide_rdata);
+  end else if (UseMacro) begin : g_macro_128
+    logic [Columns*MacroWidth-1:0] wide_wdata;
+    logic [Columns*MacroWidth-1:0] wide_rdata;
+
+    assign wide_wdata = (Columns * MacroWidth)'(wdata_i);
+
+    for (genvar c = 0; c < Columns; c++) begin : g_column
+      fakeregfile_128x64 u_macro (
+        .rclk     (clk),
+        .ren_in   (read_i),
+        .raddr_in (7'(read_addr_i)),
+        .rdata_out(wide_rdata[c*MacroWidth+:MacroWidth]),
+        .wclk     (clk),
+        .wen_in   (write_i),
+        .waddr_in (7'(write_addr_i)),
+        .wdata_in (wide_wdata[c*MacroWidth+:MacroWidth]),
+        .wmask_in ('1)
+      );
+    end
+
+    assign rdata_o = Width'(wide_rdata);
+  end else begin : g_model
+    logic [Width-1:0] memory[Depth];
+
+    // Model the macro: a read of the word written in the same cycle returns the old data
+    always_ff @(posedge clk) begin
+      if (write_i) begin
+        memory[write_addr_i] <= wdata_i;
+      end
+      if (read_i) begin
+        rdata_o <= memory[read_addr_i];
+      end
     end
   end
 

@@ -1,0 +1,53 @@
+# Imst-DSM synthesis on ASAP7
+
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_DIR := $(abspath $(SYN_DIR)/..)
+
+# Select the unit to synthesize as its own top
+SYNTH_UNIT ?= req_agent
+UNIT_TOP_req_agent := imd_req_agent
+UNIT_TOP_target := imd_target
+UNIT_TOP_req_router := imd_router
+UNIT_TOP_rsp_router := imd_rsp_router
+UNIT_TOP_ctrl := imd_ctrl
+UNIT_TOP_scope := imd_scope
+UNIT_TOP_txbar := imd_txbar
+UNIT_TOP_bulk := imd_bulk
+UNIT_TOP_mcast := imd_mcast
+UNIT_TOP_cbar := imd_cbar
+UNIT_TOP_node := imd_node
+UNIT_TOP_top := imd_top
+UNIT_PARAMS_req_router := Ports 16 Channels 2
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT_TOP_$(SYNTH_UNIT))
+export DESIGN_NICKNAME = imd
+export FLOW_VARIANT = $(SYNTH_UNIT)
+export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REPO_DIR)/rtl/imd.f)) \
+  $(SYN_DIR)/imd_rsp_router.sv
+export VERILOG_DEFINES = -D IMD_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(SYNTH_UNIT))
+export SDC_FILE = $(SYN_DIR)/imd.sdc
+
+# Read with slang and keep the hierarchy, so repeated modules are mapped once
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# Bank, response slot and context RAMs
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_2048x39.lib \
+  $(LIB_DIR)/fakeregfile_64x64.lib \
+  $(LIB_DIR)/fakeregfile_128x64.lib
+
+# Time at the slow corner, keep the fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=

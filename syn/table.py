@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+"""Print the per-unit synthesis table from the flow's reports."""
+
+import re
+import sys
+from pathlib import Path
+
+TOPS = {
+    "req_agent": "imd_req_agent",
+    "target": "imd_target",
+    "req_router": "imd_router",
+    "rsp_router": "imd_rsp_router",
+    "ctrl": "imd_ctrl",
+    "scope": "imd_scope",
+    "txbar": "imd_txbar",
+    "bulk": "imd_bulk",
+    "mcast": "imd_mcast",
+    "cbar": "imd_cbar",
+}
+MACRO = re.compile(r"fake(?:ram7|regfile)_(\d+)x(\d+)$")
+FLOP = re.compile(r"^(DFF|ASYNC_DFF)")
+ROW = re.compile(r"^\s+(\d+)\s+(?:[\d.]+|-)\s+(\S+)$")
+
+
+def fail(message):
+    print(f"FAIL synth table: {message}")
+    sys.exit(1)
+
+
+def read(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    return path.read_text()
+
+
+def cell_totals(stat, top):
+    """Return the leaf cell counts of the whole unit, by cell type."""
+    if "=== design hierarchy ===" in stat:
+        section = stat.split("=== design hierarchy ===", 1)[1]
+        # Skip the per-module table; the totals follow the second header
+        parts = section.split("Count including submodules.")
+        if len(parts) < 3:
+            fail(f"no hierarchy totals for {top}")
+        section = parts[2]
+    else:
+        match = re.search(rf"=== \\?{re.escape(top)} ===(.*?)(?:\n=== |\Z)", stat, re.S)
+        if not match:
+            fail(f"no statistics section for {top}")
+        section = match.group(1)
+    counts = {}
+    total = None
+    started = False
+    for line in section.splitlines():
+        row = ROW.match(line)
+        if not row:
+            if started and line.strip():
+                break
+            continue
+        number, name = int(row.group(1)), row.group(2)
+        if name == "cells":
+            total = number
+            started = True
+        elif started:
+            if name in ("submodules",):
+                break
+            counts[name] = number
+    if total is None or not counts:
+        fail(f"no cell counts for {top}")
+    return total, counts
+
+
+def timing(text, unit):
+    slack = re.search(r"^worst slack max (-?[\d.]+)", text, re.M)
+    start = re.search(r"^Startpoint: (\S+)", text, re.M)
+    end = re.search(r"^Endpoint: (\S+)", text, re.M)
+    if not (slack and start and end):
+        fail(f"no setup path in the timing report of {unit}")
+    return float(slack.group(1)), start.group(1), end.group(1)
+
+
+def main():
+    work = Path(sys.argv[1])
+    units = sys.argv[2:]
+    print("make synth, ASAP7 slow corner, 1.875 ns clock, data pins only")
+    print(f"| {'Unit':<12} | {'Cells':>9} | {'Flops':>7} | {'RAM bits':>9} | {'Slack (ps)':>10} "
+          f"| Worst setup path |")
+    print(f"|{'-' * 14}|{'-' * 11}|{'-' * 9}|{'-' * 11}|{'-' * 12}|---|")
+    for unit in units:
+        reports = work / "reports" / "asap7" / "imd" / unit
+        top = TOPS.get(unit)
+        if top is None:
+            fail(f"unknown unit {unit}")
+        total, counts = cell_totals(read(reports / "synth_stat.txt"), top)
+        flops = sum(n for name, n in counts.items() if FLOP.match(name))
+        ram_bits = 0
+        macros = 0
+        for name, number in counts.items():
+            macro = MACRO.match(name)
+            if macro:
+                macros += number
+                ram_bits += number * int(macro.group(1)) * int(macro.group(2))
+        slack, start, end = timing(read(reports / "synth_timing.txt"), unit)
+        print(f"| {unit:<12} | {total - macros:>9,} | {flops:>7,} | {ram_bits:>9,} | {slack:>10.1f} "
+              f"| {start} to {end} |")
+
+
+if __name__ == "__main__":
+    main()
