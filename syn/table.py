@@ -19,7 +19,7 @@ TOPS = {
 }
 MACRO = re.compile(r"fake(?:ram7|regfile)_(\d+)x(\d+)$")
 FLOP = re.compile(r"^(DFF|ASYNC_DFF)")
-ROW = re.compile(r"^\s+(\d+)\s+(?:[\d.]+|-)\s+(\S+)$")
+ROW = re.compile(r"^\s+(\d+)\s+(?:[\d.]+(?:E[+-]\d+)?|-)\s+(\S+)$")
 
 
 def fail(message):
