@@ -19,7 +19,7 @@ module imd_age_arb #(
   logic [Requesters-1:0]                 below;
   logic [Requesters-1:0][Requesters-1:0] ahead;
   logic [Requesters-1:0][Requesters-1:0] beaten_by;
-  logic [Requesters-1:0][Requesters-1:0] beaten_late;
+  logic [Requesters-1:0]                 beaten_twice;
   logic [    IndexW-1:0]                 first_index;
 
   // Split requesters at the rotating pointer
@@ -38,14 +38,18 @@ module imd_age_arb #(
     end
   end
 
-  // Grant the oldest offer, then the oldest left over
+  // Grant the oldest offer and the one beaten only by it
+  // Age and rotated index order the offers totally, so the second grant is the offer exactly one
+  // other offer beats. Testing that directly keeps the first grant off the second's path.
   always_comb begin
     for (int unsigned loser = 0; loser < Requesters; loser++) begin
-      first_o[loser] = request_i[loser] && (beaten_by[loser] == '0);
-    end
-    for (int unsigned loser = 0; loser < Requesters; loser++) begin
-      beaten_late[loser] = beaten_by[loser] & ~first_o;
-      second_o[loser] = request_i[loser] && !first_o[loser] && (beaten_late[loser] == '0);
+      beaten_twice[loser] = '0;
+      for (int unsigned winner = 1; winner < Requesters; winner++) begin
+        beaten_twice[loser] |= beaten_by[loser][winner] &&
+            ((beaten_by[loser] & ((Requesters'(1) << winner) - 1'b1)) != '0);
+      end
+      first_o[loser]  = request_i[loser] && (beaten_by[loser] == '0);
+      second_o[loser] = request_i[loser] && (beaten_by[loser] != '0) && !beaten_twice[loser];
     end
   end
 
