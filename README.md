@@ -103,6 +103,26 @@ Figures from the runs named in the last column. The top-level figures are measur
 
 The ASAP7 figures (`make synth`, `make pnr`) have not been produced, see the known issues.
 
+## Synthesis with `make synth`
+
+`make synth` runs the OpenROAD flow's synthesis on ASAP7 for the default build (16 SMs, 256 KiB, 32 banks, 64 trackers, every feature) and times each netlist at 533 MHz (1.875 ns) at the slow corner. You need the flow at `FLOW_HOME` (default `/opt/orfs/flow`). Every unit is synthesized as its own top level from the same `syn/config.mk` and `syn/imd.sdc`, because the whole 16-SM block would be millions of cells and the slang frontend emits one module per instance, so the node would be mapped sixteen times. The request and response routers are the 16-port `imd_router` with two channels and with one. The response router takes its flit type through `syn/imd_rsp_router.sv`, since a type parameter cannot be set from the flow. You can run one unit with `make synth-UNIT` (for example `make synth-target`). Outputs go to `build/syn`.
+
+Yosys reads the RTL with `read_slang` (`SYNTH_HDL_FRONTEND = slang`, `SYNTH_ARGS = -noabc`, so the flow's own ABC pass does the mapping) and keeps the hierarchy. The define `IMD_ASAP7_MACROS` switches the RAM wrappers to the platform macros. Each bank of `imd_sram_1rw` becomes one `fakeram7_2048x39`, and the response slots and context queues behind `imd_sram_1r1w` become `fakeregfile_64x64` columns (`fakeregfile_128x64` at 128 trackers). Simulation and `make elab` use the wrappers' behavioural models, in which a read returns its word one cycle later and the output holds until the next read.
+
+The SDC sets the clock and gives every port other than the clock a maximum delay of 375 ps (20% of the period) and a minimum of 40 ps at the inputs and 0 ps at the outputs. Timing is OpenSTA on the synthesized netlist without wire parasitics. Recovery and removal checks are left out, because the reset net is unbuffered until placement, so the figures cover data pins only.
+
+`make synth` prints the table below from the flow's own reports (`synth_stat.txt` from Yosys and `synth_timing.txt` from OpenSTA) and fails if a report or a section is missing. Cells exclude the RAM macros, and RAM bits count the macros' capacity. Slack is the worst setup slack at the slow corner.
+
+| Unit | Cells | Flops | RAM bits | Worst setup slack | Worst setup path |
+|---|---|---|---|---|---|
+| Control (`imd_ctrl`) | 20,441 | 4,089 | 0 | +505 ps | `u_errlog/node_extra_q[4]` to `u_errlog/node_ce_count_q[8]` |
+| Request agent (`imd_req_agent`) | not finished | | | | |
+| Target with the atomic unit (`imd_target`) | not finished | | | | |
+| Request router (`imd_router`, 16 ports, 2 channels) | not finished | | | | |
+| Response router (`imd_router`, 16 ports, 1 channel) | not finished | | | | |
+
+Every figure is from `make synth`. The rows marked not finished were still in the flow's ABC mapping after about 100 minutes on a shared, heavily loaded machine, so they have no figures in this release. Placement and routing (`make pnr`) have not been run.
+
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
