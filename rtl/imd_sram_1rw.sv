@@ -21,62 +21,56 @@ module imd_sram_1rw #(
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
 
 `ifdef IMD_ASAP7_MACROS
-  localparam bit UseMacro = 1'b1;
+  logic [MacroAddrW-1:0]                                    macro_addr;
+  logic [      RowW-1:0]                                    row;
+  logic [      RowW-1:0]                                    read_row_q;
+  logic [Columns*MacroWidth-1:0]                            wide_wdata;
+  logic [      Rows-1:0][Columns-1:0][MacroWidth-1:0]       macro_rdata;
+
+  // Split the address into macro row and word
+  assign macro_addr = MacroAddrW'(addr_i);
+  if (Rows > 1) begin : g_rows
+    assign row = RowW'(addr_i >> MacroAddrW);
+  end else begin : g_one_row
+    assign row = '0;
+  end
+  assign wide_wdata = (Columns * MacroWidth)'(wdata_i);
+
+  for (genvar r = 0; r < Rows; r++) begin : g_row
+    for (genvar c = 0; c < Columns; c++) begin : g_column
+      fakeram7_2048x39 u_macro (
+        .clk    (clk),
+        .ce_in  (req_i && (row == RowW'(r))),
+        .we_in  (write_i),
+        .addr_in(macro_addr),
+        .wd_in  (wide_wdata[c*MacroWidth+:MacroWidth]),
+        .rd_out (macro_rdata[r][c])
+      );
+    end
+  end
+
+  // Select the row read last cycle
+  always_ff @(posedge clk) begin
+    if (req_i && !write_i) begin
+      read_row_q <= row;
+    end
+  end
+
+  assign rdata_o = Width'(macro_rdata[read_row_q]);
 `else
-  localparam bit UseMacro = 1'b0;
-`endif
+  // Model the macro: a read returns the word one cycle later and the output holds otherwise
+  logic [Width-1:0] memory[Depth];
 
-  if (UseMacro) begin : g_macro
-    logic [MacroAddrW-1:0]                                    macro_addr;
-    logic [      RowW-1:0]                                    row;
-    logic [      RowW-1:0]                                    read_row_q;
-    logic [Columns*MacroWidth-1:0]                            wide_wdata;
-    logic [      Rows-1:0][Columns-1:0][MacroWidth-1:0]       macro_rdata;
-
-    // Split the address into macro row and word
-    assign macro_addr = MacroAddrW'(addr_i);
-    if (Rows > 1) begin : g_rows
-      assign row = RowW'(addr_i >> MacroAddrW);
-    end else begin : g_one_row
-      assign row = '0;
-    end
-    assign wide_wdata = (Columns * MacroWidth)'(wdata_i);
-
-    for (genvar r = 0; r < Rows; r++) begin : g_row
-      for (genvar c = 0; c < Columns; c++) begin : g_column
-        fakeram7_2048x39 u_macro (
-          .clk    (clk),
-          .ce_in  (req_i && (row == RowW'(r))),
-          .we_in  (write_i),
-          .addr_in(macro_addr),
-          .wd_in  (wide_wdata[c*MacroWidth+:MacroWidth]),
-          .rd_out (macro_rdata[r][c])
-        );
-      end
-    end
-
-    // Select the row read last cycle
-    always_ff @(posedge clk) begin
-      if (req_i && !write_i) begin
-        read_row_q <= row;
-      end
-    end
-
-    assign rdata_o = Width'(macro_rdata[read_row_q]);
-  end else begin : g_model
-    logic [Width-1:0] memory[Depth];
-
-    // Model the macro: a read returns the word one cycle later and the output holds otherwise
-    always_ff @(posedge clk) begin
-      if (req_i) begin
-        if (write_i) begin
-          memory[addr_i] <= wdata_i;
-        end else begin
-          rdata_o <= memory[addr_i];
-        end
+  always_ff @(posedge clk) begin
+    if (req_i) begin
+      if (write_i) begin
+        memory[addr_i] <= wdata_i;
+      end else begin
+        rdata_o <= memory[addr_i];
       end
     end
   end
+`endif
 
 `ifndef SYNTHESIS
   addr_in_range_a :
