@@ -97,6 +97,32 @@ package imd_ref_pkg;
 
   int unsigned model_errors;
 
+  // Units modelled as built. Each stays clear until its unit lands, because until then the
+  // specification answers its instructions with StUnsupported.
+  bit txbar_built;
+  bit bulk_built;
+
+  // Barrier waits per SM and warp: parked, or released with the status of their completion
+  typedef struct packed {
+    logic               parked;
+    logic               released;
+    logic [OffsetW-1:0] offset;
+    logic               phase;
+    status_e            status;
+  } waiter_t;
+
+  waiter_t waiter[Sms][Warps];
+
+  // Wake beats seen on the response ports, for the tests that check how waits were grouped
+  typedef struct packed {
+    logic [SmW-1:0]   sm;
+    logic [Warps-1:0] mask;
+    status_e          status;
+    logic [63:0]      cycle;
+  } wake_t;
+
+  wake_t wake_log[$];
+
   localparam logic [1:0] FaultNone = 2'd0;
   localparam logic [1:0] FaultCorrected = 2'd1;
   localparam logic [1:0] FaultUncorrected = 2'd2;
@@ -109,6 +135,10 @@ package imd_ref_pkg;
         fault[sm][w] = FaultNone;
       end
     end
+    for (int sm = 0; sm < Sms; sm++) begin
+      for (int w = 0; w < Warps; w++) waiter[sm][w] = '0;
+    end
+    wake_log.delete();
     for (int sm = 0; sm < MaxSms; sm++) begin
       block_cfg[sm] = '0;
       rank_map0[sm] = '0;
@@ -343,6 +373,53 @@ package imd_ref_pkg;
     return node[phys].live && node[phys].cluster == node[sm].cluster;
   endfunction
 
+
+  // Transaction barrier word: pending bytes 31:0, pending arrivals 47:32, count 62:48, phase 63
+  function automatic logic [63:0] barrier_value(bit phase, int unsigned count,
+                                                int unsigned arrivals, int bytes);
+    return {phase, 15'(count), 16'(arrivals), 32'(bytes)};
+  endfunction
+
+  function automatic logic [63:0] barrier_image(int unsigned sm, int unsigned offset);
+    return {mem[sm][offset/4+1], mem[sm][offset/4]};
+  endfunction
+
+  // Release every warp parked on one barrier
+  function automatic void barrier_wake(int unsigned sm, int unsigned offset, status_e status);
+    for (int w = 0; w < Warps; w++) begin
+      if (waiter[sm][w].parked && waiter[sm][w].offset == OffsetW'(offset)) begin
+        waiter[sm][w].parked   = 1'b0;
+        waiter[sm][w].released = 1'b1;
+        waiter[sm][w].status   = status;
+      end
+    end
+  endfunction
+
+  // One indivisible update at the owner; a poisoned barrier is left as it is and wakes its waiters
+  function automatic void barrier_update(int unsigned sm, int unsigned offset, int unsigned source,
+                                         logic [31:0] bytes, int unsigned arrivals);
+    logic [31:0] low;
+    logic [31:0] high;
+    bit poison;
+    bit flip;
+    poison = bank_read(sm, offset / 4, source, low);
+    poison |= bank_read(sm, offset / 4 + 1, source, high);
+    if (poison) begin
+      barrier_wake(sm, offset, StPoison);
+      return;
+    end
+    low = low + bytes;
+    high[15:0] = high[15:0] - 16'(arrivals);
+    flip = (high[15:0] == 16'h0 && low == 32'h0);
+    if (flip) begin
+      high[31]   = ~high[31];
+      high[15:0] = {1'b0, high[30:16]};
+    end
+    bank_write(sm, offset / 4, low);
+    bank_write(sm, offset / 4 + 1, high);
+    if (flip) barrier_wake(sm, offset, StOk);
+  endfunction
+
   // Floating point, rounded here from double precision to nearest even
   function automatic real pow2(int k);
     return $bitstoreal({1'b0, 11'(k + 1023), 52'h0});
@@ -531,6 +608,7 @@ package imd_ref_pkg;
     longint unsigned flit_seen[longint unsigned];
     logic [31:0] word_value[longint unsigned];
     logic [3:0] word_enable[longint unsigned];
+    int unsigned counted[int unsigned];
     for (int l = 0; l < Lanes; l++) begin
       int unsigned rank;
       int unsigned offset;
@@ -555,7 +633,7 @@ package imd_ref_pkg;
         end
         continue;
       end
-      if (in.txbar_en) begin
+      if (in.txbar_en && !txbar_built) begin
         longint unsigned flit = longint'(phys) * 65536 + offset / 32;
         if (!flit_seen.exists(flit)) begin
           flit_seen[flit] = 1;
@@ -587,6 +665,13 @@ package imd_ref_pkg;
       for (int b = 0; b < 4; b++) if (word_enable[key][b]) merged[8*b+:8] = word_value[key][8*b+:8];
       if (is_shared(phys, word)) shared_write(phys, word, sm, merged);
       bank_write(phys, word, merged);
+      if (!counted.exists(phys)) counted[phys] = 0;
+      counted[phys] += $countones(word_enable[key]);
+    end
+
+    // Count the written bytes into each destination's barrier once the data is in
+    if (in.txbar_en && txbar_built) begin
+      foreach (counted[phys]) barrier_update(phys, in.txbar, sm, -counted[phys], 0);
     end
   endfunction
 
@@ -659,7 +744,7 @@ package imd_ref_pkg;
     end
   endfunction
 
-  // Posted barrier operation: the target is not built and answers unsupported
+  // Posted barrier operation, checked like one 8-byte lane
   function automatic void do_barrier_update(int unsigned sm, instr_t in);
     status_e status = address_check(sm, in.addr, 8);
     int unsigned offset = in.addr[OffsetW-1:0];
@@ -669,8 +754,95 @@ package imd_ref_pkg;
       return;
     end
     phys = node[sm].rank_map[in.addr[AddrW-1-:RankW]];
-    if (!target_serves(sm, phys)) ref_log(ErrExited, phys, sm, (offset / 32) * 32);
-    ref_log(ErrPosted, sm, phys, (offset / 32) * 32);
+    if (!target_serves(sm, phys)) begin
+      ref_log(ErrExited, phys, sm, (offset / 32) * 32);
+      ref_log(ErrPosted, sm, phys, (offset / 32) * 32);
+      return;
+    end
+    if (!txbar_built) begin
+      ref_log(ErrPosted, sm, phys, (offset / 32) * 32);
+      return;
+    end
+    barrier_update(phys, offset, sm, (in.op == OpTxbarExpect) ? in.bytes : 32'h0, 1);
+  endfunction
+
+  // Wait on a barrier in the SM's own memory: at once, or parked until a flip or poison
+  function automatic status_e do_wait(int unsigned sm, instr_t in);
+    int unsigned offset = in.addr[OffsetW-1:0];
+    waiter_t entry = '0;
+    entry.offset = OffsetW'(offset);
+    entry.phase  = in.phase;
+    entry.status = StOk;
+    if (offset + 8 > MemBytes) begin
+      entry.status = StRange;
+    end else if (offset % 8 != 0) begin
+      entry.status = StAlign;
+    end else begin
+      logic [31:0] low;
+      logic [31:0] high;
+      bit poison = bank_read(sm, offset / 4, sm, low);
+      poison |= bank_read(sm, offset / 4 + 1, sm, high);
+      if (poison) begin
+        entry.status = StPoison;
+        barrier_wake(sm, offset, StPoison);
+      end else if (high[31] == in.phase) begin
+        entry.parked = 1'b1;
+      end
+    end
+    entry.released = !entry.parked;
+    waiter[sm][in.warp] = entry;
+    return entry.status;
+  endfunction
+
+  // Bulk copy arguments, in the order the specification checks them
+  function automatic status_e bulk_check(int unsigned sm, instr_t in);
+    longint unsigned source = in.source_offset;
+    longint unsigned destination = in.addr[OffsetW-1:0];
+    longint unsigned size = in.bytes;
+    if ($countones(in.rank_mask) > 1 && !Cfg.mcast) return StUnsupported;
+    if (in.rank_mask == '0 || size == 0 || size > 65536 || source % 16 != 0 ||
+        destination % 16 != 0 || size % 16 != 0 || (in.txbar_en && in.txbar % 8 != 0)) begin
+      return StBulkArgs;
+    end
+    for (int r = 0; r < MaxSms; r++) if (in.rank_mask[r] && r >= node[sm].size) return StRank;
+    if (source + size > MemBytes || destination + size > MemBytes ||
+        (in.txbar_en && in.txbar + 8 > MemBytes)) begin
+      return StRange;
+    end
+    return StOk;
+  endfunction
+
+  // Bulk copy as a memory-image update: the source as accepted lands in every destination
+  function automatic status_e do_bulk(int unsigned sm, instr_t in);
+    status_e status = bulk_check(sm, in);
+    int unsigned source = in.source_offset;
+    int unsigned destination = in.addr[OffsetW-1:0];
+    int unsigned words = in.bytes / 4;
+    logic [31:0] image[];
+    if (status != StOk) return status;
+    image = new[words];
+    for (int w = 0; w < words; w++) void'(bank_read(sm, source / 4 + w, sm, image[w]));
+    for (int r = 0; r < MaxSms; r++) begin
+      int unsigned phys;
+      if (!in.rank_mask[r]) continue;
+      phys = node[sm].rank_map[r];
+      if (!target_serves(sm, phys)) begin
+        for (int sector = destination / 32; sector <= (destination + in.bytes - 1) / 32; sector++)
+          ref_log(ErrExited, phys, sm, sector * 32);
+        if (status == StOk) status = StExited;
+        continue;
+      end
+      for (int w = 0; w < words; w++) begin
+        int unsigned word = destination / 4 + w;
+        if (is_shared(phys, word)) shared_write(phys, word, sm, image[w]);
+        bank_write(phys, word, image[w]);
+      end
+      if (in.txbar_en) begin
+        if (txbar_built) barrier_update(phys, in.txbar, sm, -in.bytes, 0);
+        else if (status == StOk) status = StUnsupported;
+      end
+    end
+    return status;
   endfunction
 
   // Apply an accepted warp instruction; returns 1 when it expects a response
@@ -685,14 +857,18 @@ package imd_ref_pkg;
       OpStore: do_store(sm, in);
       OpAtomic: do_atomic(sm, in, exp);
       OpTxbarExpect, OpTxbarArrive: do_barrier_update(sm, in);
-      default: begin
-        // Parts not built in this release answer with one unsupported beat
-        exp.active = '1;
-        for (int l = 0; l < Lanes; l++) exp.lane_status[l] = StUnsupported;
-      end
+      OpTxbarWait: exp.status = txbar_built ? do_wait(sm, in) : StUnsupported;
+      OpBulk: exp.status = bulk_built ? do_bulk(sm, in) : StUnsupported;
+      default: exp.status = StUnsupported;
     endcase
-    if (in.op inside {OpLoad, OpAtomic}) exp.status = first_status(exp.lane_status, exp.active);
-    else exp.status = StUnsupported;
+
+    // Loads and atomics report per lane; every other completion repeats its status in each lane
+    if (in.op inside {OpLoad, OpAtomic}) begin
+      exp.status = first_status(exp.lane_status, exp.active);
+    end else begin
+      exp.active = '1;
+      for (int l = 0; l < Lanes; l++) exp.lane_status[l] = exp.status;
+    end
     return exp.beats != 0;
   endfunction
 

@@ -103,12 +103,68 @@ module imd_tb_issue
     end
   end
 
+  // Check a barrier wake, which completes every warp in its mask at once
+  function automatic void check_wake(wrsp_t rsp);
+    int lowest = -1;
+    wake_t entry;
+    for (int w = Warps - 1; w >= 0; w--) if (rsp.warp_mask[w]) lowest = w;
+    if (lowest < 0) begin
+      tb_error($sformatf("SM %0d: txbar.wait completion for warp %0d with an empty warp_mask", Sm,
+                         rsp.warp));
+      return;
+    end
+    if (rsp.warp != WarpW'(lowest)) begin
+      tb_error($sformatf("SM %0d: wake names warp %0d, lowest warp of mask %h is %0d", Sm,
+                         rsp.warp, rsp.warp_mask, lowest));
+    end
+    if (rsp.beat != 0 || !rsp.last || rsp.data != '0) begin
+      tb_error($sformatf("SM %0d: wake beat %0d last %0d with data, expected one empty beat", Sm,
+                         rsp.beat, rsp.last));
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      if (rsp.lane_status[l] != rsp.status) begin
+        tb_error($sformatf("SM %0d: wake lane %0d status %s, beat status %s", Sm, l,
+                           rsp.lane_status[l].name(), rsp.status.name()));
+        break;
+      end
+    end
+
+    // Retire each warp of the mask against the model's waiter table
+    for (int w = 0; w < Warps; w++) begin
+      if (!rsp.warp_mask[w]) continue;
+      if (!wpending[Sm][w] || wexp[Sm][w].op != OpTxbarWait) begin
+        tb_error($sformatf("SM %0d: wake for warp %0d, which has no wait outstanding", Sm, w));
+        continue;
+      end
+      if (!waiter[Sm][w].released) begin
+        tb_error($sformatf(
+                 "SM %0d warp %0d: woken while the barrier at %h has not left phase %0d", Sm, w,
+                 waiter[Sm][w].offset, waiter[Sm][w].phase));
+      end else if (waiter[Sm][w].status != rsp.status) begin
+        tb_error($sformatf("SM %0d warp %0d: wait completed with %s, expected %s", Sm, w,
+                           rsp.status.name(), waiter[Sm][w].status.name()));
+      end
+      waiter[Sm][w]              = '0;
+      wpending[Sm][w]            = 1'b0;
+      wseen[Sm][w].status        = rsp.status;
+      wseen[Sm][w].lane_status   = rsp.lane_status;
+      completions[Sm]++;
+    end
+    entry.sm     = SmW'(Sm);
+    entry.mask   = rsp.warp_mask;
+    entry.status = rsp.status;
+    entry.cycle  = cycle;
+    wake_log.push_back(entry);
+  endfunction
+
   // Take responses with random backpressure
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wrsp_ready_o <= 1'b0;
     end else begin
-      if (wrsp_valid_i && wrsp_ready_o) begin
+      if (wrsp_valid_i && wrsp_ready_o && txbar_built && wrsp_i.op == OpTxbarWait) begin
+        check_wake(wrsp_i);
+      end else if (wrsp_valid_i && wrsp_ready_o) begin
         wrsp_event_t event_entry;
         event_entry.sm  = SmW'(Sm);
         event_entry.rsp = wrsp_i;

@@ -733,6 +733,7 @@ module imd_tb_top;
   bit    test_found;
 
   `include "imd_tb_tests.svh"
+  `include "imd_tb_tests_copy.svh"
 
   // Test selection
   // Assertions watch the design only from the first reset on, because before it every register
