@@ -93,6 +93,12 @@ task automatic local_wait_idle(int unsigned sm, longint unsigned limit = 20000);
   @(negedge clk);
 endtask
 
+// Wait until the local port has taken every queued request
+task automatic local_accepted(int unsigned sm);
+  longint unsigned start = cycle;
+  while ((lmem_q[sm].size() != 0 || lmem_busy[sm]) && cycle - start < 5000) @(posedge clk);
+endtask
+
 // Fill a range of an SM's memory with random words through its local port
 task automatic fill_random(int unsigned sm, int unsigned offset, int unsigned bytes);
   for (int base = 0; base < int'(bytes); base += 4 * Lanes) begin
@@ -315,9 +321,10 @@ task automatic test_txbar_own_expect();
     init.data[0] = 0;
     init.data[1] = barrier_value(1'b0, 1, 1, 0) >> 32;
 
-    // Present the init and the expect in program order, the expect 0 to 7 cycles later
+    // Present the expect 0 to 7 cycles after the local port took the init, as program order asks
     lmem_q[owner].push_back(conflicts);
     lmem_q[owner].push_back(init);
+    local_accepted(owner);
     repeat (i % 8) @(posedge clk);
     issue_q[owner].push_back(txbar_op(owner, OpTxbarExpect, node[owner].rank, barrier, 128));
     issue_q[owner].push_back(wait_op(WaitWarpFirst, barrier, 1'b0));
@@ -336,6 +343,7 @@ task automatic test_txbar_own_expect();
     for (int l = 0; l < Lanes; l++) conflicts.word[l] = WordOffsetW'('h2000 / 4 + 32 * i + Cfg.banks * (l + 8));
     lmem_q[owner].push_back(conflicts);
     lmem_q[owner].push_back(update);
+    local_accepted(owner);
     repeat (i % 4) @(posedge clk);
     issue_q[owner].push_back(bulk_op(owner, 1 << peer_rank, 'h3000 + 128 * i, 'h2000 + 128 * i, 128));
     wait_idle(5000, 20);
@@ -745,69 +753,55 @@ task automatic test_copy_64k();
   check_error_log("after 64 KiB copies");
 endtask
 
+// One copy with bad or boundary arguments, checked for its status
+task automatic args_case(int unsigned producer, logic [MaxSms-1:0] mask, int unsigned destination,
+                         int unsigned source, int unsigned bytes, bit txbar_en, int unsigned txbar,
+                         status_e status, string name);
+  instr_t in = bulk_op(producer, mask, destination, source, bytes, txbar_en, txbar);
+  if (status == StOk && txbar_en) barrier_init(node[0].rank_map[1], txbar, 2);
+  issue_and_wait(producer, in, 20000);
+  expect_status(producer, in, status, name);
+  tb_note($sformatf("%s: %s", name, wseen[producer][in.warp].status.name()));
+endtask
+
 // Every argument check and their order
 task automatic test_copy_args();
-  typedef struct {
-    logic [MaxSms-1:0] mask;
-    int unsigned destination;
-    int unsigned source;
-    int unsigned bytes;
-    bit txbar_en;
-    int unsigned txbar;
-    status_e status;
-    string name;
-  } bulk_case_t;
-  bulk_case_t cases[$];
   int unsigned producer;
   int unsigned size;
   int unsigned top = MemBytes;
-  logic [MaxSms-1:0] pair;
   copy_setup();
   producer = node[0].rank_map[0];
   size = node[0].size;
-  pair = 16'h3;
   fill_random(producer, 0, 1024);
 
   // Multicast without MCAST outranks every other check
   if (!Cfg.mcast) begin
-    cases.push_back('{pair, 'h1000, 0, 256, 0, 0, StUnsupported, "multicast"});
-    cases.push_back('{pair, 'h1000, 0, 0, 0, 0, StUnsupported, "multicast of size 0"});
-    cases.push_back('{16'h8001, 'h1000, 0, 256, 0, 0, StUnsupported, "multicast to a bad rank"});
+    args_case(producer, 16'h3, 'h1000, 0, 256, 0, 0, StUnsupported, "multicast");
+    args_case(producer, 16'h3, 'h1000, 0, 0, 0, 0, StUnsupported, "multicast of size 0");
+    args_case(producer, 16'h8001, 'h1000, 0, 256, 0, 0, StUnsupported, "multicast to a bad rank");
   end
-  cases.push_back('{16'h0, 'h1000, 0, 256, 0, 0, StBulkArgs, "empty mask"});
-  cases.push_back('{16'h2, 'h1000, 0, 0, 0, 0, StBulkArgs, "size 0"});
-  cases.push_back('{16'h2, 'h1000, 0, 65536 + 16, 0, 0, StBulkArgs, "size above 64 KiB"});
-  cases.push_back('{16'h2, 'h1000, 8, 256, 0, 0, StBulkArgs, "source offset not a multiple of 16"});
-  cases.push_back('{16'h2, 'h1004, 0, 256, 0, 0, StBulkArgs, "destination not a multiple of 16"});
-  cases.push_back('{16'h2, 'h1000, 0, 264, 0, 0, StBulkArgs, "size not a multiple of 16"});
-  cases.push_back('{16'h2, 'h1000, 0, 256, 1, 'h3F04, StBulkArgs, "barrier not a multiple of 8"});
-  cases.push_back('{16'h8000, 'h1000, 0, 0, 0, 0, StBulkArgs, "size 0 to a bad rank"});
+  args_case(producer, 16'h0, 'h1000, 0, 256, 0, 0, StBulkArgs, "empty mask");
+  args_case(producer, 16'h2, 'h1000, 0, 0, 0, 0, StBulkArgs, "size 0");
+  args_case(producer, 16'h2, 'h1000, 0, 65536 + 16, 0, 0, StBulkArgs, "size above 64 KiB");
+  args_case(producer, 16'h2, 'h1000, 8, 256, 0, 0, StBulkArgs, "source not a multiple of 16");
+  args_case(producer, 16'h2, 'h1004, 0, 256, 0, 0, StBulkArgs, "destination not a multiple of 16");
+  args_case(producer, 16'h2, 'h1000, 0, 264, 0, 0, StBulkArgs, "size not a multiple of 16");
+  args_case(producer, 16'h2, 'h1000, 0, 256, 1, 'h3F04, StBulkArgs, "barrier not a multiple of 8");
+  args_case(producer, 16'h8000, 'h1000, 0, 0, 0, 0, StBulkArgs, "size 0 to a bad rank");
   if (size < MaxSms) begin
-    cases.push_back('{16'(1 << size), 'h1000, 0, 256, 0, 0, StRank, "rank at the cluster size"});
-    cases.push_back('{16'h8000, top - 16, 0, 256, 0, 0, StRank, "bad rank past the end"});
+    args_case(producer, 16'(1 << size), 'h1000, 0, 256, 0, 0, StRank, "rank at the cluster size");
+    args_case(producer, 16'h8000, top - 16, 0, 256, 0, 0, StRank, "bad rank past the end");
     if (Cfg.mcast)
-      cases.push_back('{16'(1 << size) | 16'h1, 'h1000, 0, 256, 0, 0, StRank, "multicast with a bad rank"});
+      args_case(producer, 16'(1 << size) | 16'h1, 'h1000, 0, 256, 0, 0, StRank,
+                "multicast with a bad rank");
   end
-  cases.push_back('{16'h2, 'h1000, top - 16, 32, 0, 0, StRange, "source past the end"});
-  cases.push_back('{16'h2, top - 16, 0, 32, 0, 0, StRange, "destination past the end"});
-  cases.push_back('{16'h2, 0, top - 65536, 65536, 0, 0, StOk, "64 KiB up to the end"});
-  cases.push_back('{16'h2, top - 16, 0, 16, 0, 0, StOk, "last 16 bytes"});
+  args_case(producer, 16'h2, 'h1000, top - 16, 32, 0, 0, StRange, "source past the end");
+  args_case(producer, 16'h2, top - 16, 0, 32, 0, 0, StRange, "destination past the end");
+  args_case(producer, 16'h2, 0, top - 65536, 65536, 0, 0, StOk, "64 KiB up to the end");
+  args_case(producer, 16'h2, top - 16, 0, 16, 0, 0, StOk, "last 16 bytes");
   if (MemBytes < (1 << OffsetW))
-    cases.push_back('{16'h2, 'h1000, 0, 256, 1, MemBytes, StRange, "barrier past the end"});
-  cases.push_back('{16'h2, 'h1000, 0, 256, 1, MemBytes - 8, StOk, "barrier in the last 8 bytes"});
-
-  foreach (cases[i]) begin
-    instr_t in;
-    int unsigned destination_rank = 1 % size;
-    logic [MaxSms-1:0] mask = cases[i].mask;
-    if (mask == 16'h2 && size == 1) mask = 16'h1;
-    in = bulk_op(producer, mask, cases[i].destination, cases[i].source, cases[i].bytes,
-                 cases[i].txbar_en, cases[i].txbar);
-    if (cases[i].status == StOk && cases[i].txbar_en) barrier_init(node[0].rank_map[destination_rank], cases[i].txbar, 2);
-    issue_and_wait(producer, in, 20000);
-    expect_status(producer, in, cases[i].status, cases[i].name);
-    tb_note($sformatf("%s: %s", cases[i].name, wseen[producer][in.warp].status.name()));
-  end
+    args_case(producer, 16'h2, 'h1000, 0, 256, 1, MemBytes, StRange, "barrier past the end");
+  args_case(producer, 16'h2, 'h1000, 0, 256, 1, MemBytes - 8, StOk, "barrier in the last 8 bytes");
   wait_idle(5000, 20);
   check_error_log("after bad copies");
   check_all_memory();
