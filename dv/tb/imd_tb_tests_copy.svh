@@ -73,8 +73,9 @@ function automatic int unsigned rank_of(int unsigned sm, int unsigned phys);
 endfunction
 
 // Setup shared by the tests of this file
+// +no_txbar models a design whose barrier engine has not landed, to run the copy tests alone
 task automatic copy_setup();
-  txbar_built = 1'b1;
+  txbar_built = !$test$plusargs("no_txbar");
   bulk_built  = 1'b1;
   for (int sm = 0; sm < Sms; sm++) copy_warp[sm] = 0;
   launch_all(1'b0);
@@ -1066,7 +1067,7 @@ task automatic run_copy_random(int unsigned per_sm, int unsigned error_percent);
 endtask
 
 task automatic test_copy_random();
-  txbar_built = 1'b1;
+  txbar_built = !$test$plusargs("no_txbar");
   bulk_built  = 1'b1;
   launch_all(1'b1);
   run_copy_random(150, 2);
