@@ -728,6 +728,7 @@ module imd_tb_top;
   `include "imd_tb_tests.svh"
   `include "imd_tb_tests_bulk.svh"
   `include "imd_tb_tests_scope.svh"
+  `include "imd_tb_tests_copy.svh"
 
   // Test selection
   // Assertions watch the design only from the first reset on, because before it every register
