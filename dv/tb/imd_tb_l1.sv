@@ -1,8 +1,14 @@
 // Four-phase L1 handshake responder
 
+`include "../model/imd_order_pkg.sv"
+
 module imd_tb_l1
+  import imd_order_pkg::*;
   import imd_tb_pkg::*;
-(
+#(
+    parameter int unsigned Sm = 0,
+    parameter bit Invalidate = 1'b0
+) (
     input  logic clk,
     input  logic rst_n,
     input  logic req_i,
@@ -11,6 +17,8 @@ module imd_tb_l1
 
   int unsigned delay;
   int unsigned handshakes;
+  longint raised;
+  logic req_seen;
 
   // Follow the request after a random delay at each phase
   always @(posedge clk or negedge rst_n) begin
@@ -18,13 +26,32 @@ module imd_tb_l1
       ack_o <= 1'b0;
       delay = 0;
       handshakes = 0;
-    end else if (req_i != ack_o) begin
-      if (delay == 0) begin
-        ack_o <= req_i;
-        if (req_i) handshakes++;
-        delay = (l1_delay_max == 0) ? 0 : $urandom_range(l1_delay_max);
-      end else begin
-        delay--;
+      req_seen = 1'b0;
+    end else begin
+      if (req_i && !req_seen) begin
+        raised = cycle;
+        if (order_active && (Invalidate ? device_acquires[Sm] : device_releases[Sm]) == 0) begin
+          tb_error($sformatf("SM %0d: L1 %s request raised with no device-scope %s outstanding",
+                             Sm, Invalidate ? "invalidate" : "drain",
+                             Invalidate ? "acquire" : "release"));
+        end
+      end
+      req_seen = req_i;
+      if (req_i != ack_o) begin
+        if (delay == 0) begin
+          ack_o <= req_i;
+          if (req_i) begin
+            l1_handshake_t done;
+            handshakes++;
+            done.raised = raised;
+            done.acked  = cycle;
+            if (Invalidate) l1_invalidates[Sm].push_back(done);
+            else l1_drains[Sm].push_back(done);
+          end
+          delay = (l1_delay_max == 0) ? 0 : $urandom_range(l1_delay_max);
+        end else begin
+          delay--;
+        end
       end
     end
   end

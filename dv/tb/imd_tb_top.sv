@@ -49,6 +49,7 @@ module imd_tb_top;
   always #1 clk = ~clk;
 
   always @(negedge clk) begin
+    order_observe();
     cycle++;
     tb_apply_cycle();
   end
@@ -85,7 +86,8 @@ module imd_tb_top;
   logic                       pslverr;
   logic                       irq;
 
-  assign exit_req = '0;
+  logic        [     Sms-1:0] exit_drive;
+  assign exit_req = exit_drive;
 
   imd_top #(
       .Cfg(Cfg)
@@ -152,14 +154,20 @@ module imd_tb_top;
         .lmem_rsp_i(lmem_rsp[sm])
     );
 
-    imd_tb_l1 u_l1_drain (
+    imd_tb_l1 #(
+        .Sm(sm),
+        .Invalidate(1'b0)
+    ) u_l1_drain (
         .clk  (clk),
         .rst_n(rst_n),
         .req_i(l1_drain_req[sm]),
         .ack_o(l1_drain_ack[sm])
     );
 
-    imd_tb_l1 u_l1_inv (
+    imd_tb_l1 #(
+        .Sm(sm),
+        .Invalidate(1'b1)
+    ) u_l1_inv (
         .clk  (clk),
         .rst_n(rst_n),
         .req_i(l1_inv_req[sm]),
@@ -195,15 +203,6 @@ module imd_tb_top;
                    ));
         end
       end
-      if (l1_drain_req != '0 || l1_inv_req != '0) begin
-        tb_error($sformatf(
-                 "L1 request raised (drain %h, invalidate %h) with fences not built",
-                 l1_drain_req,
-                 l1_inv_req
-                 ));
-      end
-      if (exit_ack != '0)
-        tb_error($sformatf("exit_ack_o %h rose with no exit requested", exit_ack));
     end
   end
 
@@ -391,6 +390,7 @@ module imd_tb_top;
     repeat (hold) @(posedge clk);
     tb_flush();
     ref_reset();
+    exit_drive = '0;
     irq_enable_shadow = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
@@ -733,6 +733,7 @@ module imd_tb_top;
   bit    test_found;
 
   `include "imd_tb_tests.svh"
+  `include "imd_tb_tests_order.svh"
 
   // Test selection
   // Assertions watch the design only from the first reset on, because before it every register
@@ -742,6 +743,7 @@ module imd_tb_top;
   initial begin
     int unsigned seed = 1;
     rst_n = 1'b0;
+    exit_drive = '0;
     test_go = 1'b0;
     test_done = 1'b0;
     test_found = 1'b0;
