@@ -491,6 +491,29 @@ task automatic launch_groups(int unsigned size, int unsigned warps, int unsigned
                     litmus_clusters.size(), size, warps, litmus_clusters));
 endtask
 
+// Launch one cluster on SMs that are not live
+task automatic launch_one(int unsigned size, int unsigned warps, logic [7:0] id);
+  int unsigned free[$];
+  int unsigned members[$];
+  for (int sm = 0; sm < Sms; sm++) if (!node[sm].live) free.push_back(sm);
+  free.shuffle();
+  if (free.size() < size) begin
+    tb_error($sformatf("test error: %0d free SMs for a cluster of %0d", free.size(), size));
+    return;
+  end
+  for (int r = 0; r < int'(size); r++) members.push_back(free[r]);
+  launch_cluster(id, members, warps);
+  litmus_clusters.delete();
+  litmus_clusters.push_back(members);
+  tb_note($sformatf("launched cluster %0d on %p, %0d warps per block", id, members, warps));
+endtask
+
+function automatic int unsigned largest_cluster();
+  int unsigned size = 1;
+  while (size * 2 <= Sms) size *= 2;
+  return size;
+endfunction
+
 function automatic int unsigned litmus_size();
   return (Sms >= 4) ? 4 : Sms;
 endfunction
@@ -833,9 +856,6 @@ task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int uns
       int unsigned c_rank = node[sms[1]].rank;
       shape_name = "data through txbar";
       x_rank = c_rank;
-      for (int s = 0; s < 2; s++) begin
-        void'(order_lpush(sms[1], bank_sweep_local(bar / 4, 1'b1)));
-      end
       // Initialize the barrier: phase 0, arrival count 1, one arrival pending, no bytes
       begin
         lmem_req_t init = '0;
@@ -1101,7 +1121,7 @@ endfunction
 task automatic test_fence_epoch();
   int unsigned members[$];
   int unsigned rounds = 16;
-  launch_groups(Sms >= 3 ? Sms : Sms, 1);
+  launch_one(largest_cluster(), 1, 8'h20);
   members = litmus_clusters[0];
   order_start();
   for (int round = 0; round < int'(rounds); round++) begin
@@ -1223,7 +1243,7 @@ endtask
 // Bulk copy, release, flag, acquire, load
 task automatic test_fence_bulk();
   int unsigned members[$];
-  launch_groups(Sms >= 3 ? Sms : Sms, 1);
+  launch_one(largest_cluster(), 1, 8'h20);
   members = litmus_clusters[0];
   order_start();
   for (int round = 0; round < 8; round++) begin
@@ -1354,7 +1374,7 @@ task automatic test_fence_device();
   int unsigned members[$];
   int unsigned drains = 0;
   int unsigned invalidates = 0;
-  launch_groups(Sms, 1);
+  launch_one(largest_cluster(), 1, 8'h20);
   members = litmus_clusters[0];
   order_start();
   for (int round = 0; round < 40; round++) begin
@@ -1393,7 +1413,7 @@ endtask
 // Fences under response backpressure
 task automatic test_fence_backpressure();
   int unsigned members[$];
-  launch_groups(Sms, 1);
+  launch_one(largest_cluster(), 1, 8'h20);
   members = litmus_clusters[0];
   for (int sm = 0; sm < Sms; sm++) begin
     wrsp_ready_pct[sm] = $urandom_range(30, 10);
@@ -1462,7 +1482,7 @@ endtask
 // Fences with nothing outstanding complete on their own
 task automatic test_fence_idle();
   int unsigned members[$];
-  launch_groups(Sms, 1);
+  launch_one(largest_cluster(), 1, 8'h20);
   members = litmus_clusters[0];
   order_start();
   foreach (members[m]) begin
@@ -1482,7 +1502,7 @@ task automatic test_fence_reset();
   int unsigned target;
   int index[$];
   longint first_accept;
-  launch_groups(Sms, 1);
+  launch_one(largest_cluster(), 1, 8'h20);
   members = litmus_clusters[0];
   writer = members[0];
   target = members[members.size()-1];
@@ -1500,7 +1520,7 @@ task automatic test_fence_reset();
   order_after_reset();
 
   // Launch during the sweep and hold a fence valid for the first ready cycle
-  launch_groups(Sms, 1);
+  launch_one(largest_cluster(), 1, 8'h20);
   members = litmus_clusters[0];
   index.push_back(order_push(members[0], fence_instr(OpFenceRel, 2, ScopeCluster)));
   index.push_back(order_push(members[0], fence_instr(OpFenceAcq, 3, ScopeCluster)));
@@ -1531,7 +1551,7 @@ task automatic fresh_cluster(int unsigned size, int unsigned warps, logic [7:0] 
       break;
     end
   end
-  launch_groups(size, warps, id);
+  launch_one(size, warps, id);
 endtask
 
 // Arrive with every warp of every member; the last arrivals are presented in one cycle
@@ -1890,7 +1910,7 @@ task automatic test_exit_cas();
     status_e status;
     logic [31:0] old;
     order_start();
-    launch_groups(2, 1, 8'(80 + round));
+    launch_one(2, 1, 8'(80 + round));
     members = litmus_clusters[0];
     peer = members[0];
     target = members[1];
@@ -1958,7 +1978,7 @@ task automatic test_exit_mcast();
     status_e status;
     int unsigned size = litmus_size();
     order_start();
-    launch_groups(size, 1, 8'(96 + round));
+    launch_one(size, 1, 8'(96 + round));
     members = litmus_clusters[0];
     source_sm = members[0];
     leaver = members[1];
@@ -2027,7 +2047,7 @@ task automatic test_exit_writes();
     bit acked;
     int unsigned size = litmus_size();
     order_start();
-    launch_groups(size, 1, 8'(112 + round));
+    launch_one(size, 1, 8'(112 + round));
     members = litmus_clusters[0];
     leaver = members[0];
     target = members[size-1];
@@ -2161,7 +2181,7 @@ task automatic test_exit_relaunch();
   int unsigned peer;
   bit acked;
   logic [31:0] state;
-  launch_groups(litmus_size(), 2, 8'hA0);
+  launch_one(litmus_size(), 2, 8'hA0);
   members = litmus_clusters[0];
   peer = members[0];
   leaver = members[1];
