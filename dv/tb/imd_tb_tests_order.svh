@@ -1440,7 +1440,7 @@ task automatic test_fence_posted_error();
   int unsigned absent;
   instr_t store;
   int index;
-  launch_groups(litmus_size(), 1);
+  launch_one(2, 1, 8'h21);
   members = litmus_clusters[0];
   writer = members[0];
   order_start();
@@ -1459,10 +1459,11 @@ task automatic test_fence_posted_error();
   absent = Sms;
   for (int sm = 0; sm < Sms; sm++) if (!node[sm].live && absent == Sms) absent = sm;
   if (absent == Sms) begin
-    tb_note("no free SM for the target refusal; using an exited rank is left to the exit tests");
+    tb_note("no free SM for the target refusal in this build");
   end else begin
     int unsigned alone = members[members.size() - 1];
-    tb_note($sformatf("SM %0d in a cluster whose rank 1 maps to idle SM %0d", absent, absent));
+    tb_note($sformatf("SM %0d in a cluster whose rank 1 maps to SM %0d of another cluster",
+                      absent, alone));
     write_block_cfg(absent, block_cfg_value(1'b1, 1, 2, 0, 8'h70));
     write_rank_map(absent, 0, {24'h0, 4'(alone), 4'(absent)});
     write_rank_map(absent, 1, 0);
@@ -1677,7 +1678,7 @@ task automatic test_cbar_clusters();
   while (left > 0) begin
     int unsigned size = 1;
     int unsigned members[$];
-    while (size * 2 <= left / 2 || (size * 2 <= left && left <= 2)) size *= 2;
+    while (size * 2 <= left / 2) size *= 2;
     for (int r = 0; r < int'(size); r++) members.push_back(order[first+r]);
     warps.push_back($urandom_range(4, 1));
     launch_cluster(8'(48 + clusters.size()), members, warps[$]);
