@@ -407,11 +407,7 @@ endfunction
 task automatic order_wait(int unsigned sm, int index, longint limit, string what);
   longint start = cycle;
   forever begin
-    if (index < order_rec[sm].size()) begin
-      if (order_rec[sm][index].answered ||
-          response_beats(order_rec[sm][index].in.op, order_rec[sm][index].in.size) == 0)
-        break;
-    end
+    if (order_done(sm, index)) break;
     if (cycle - start > limit) begin
       tb_error($sformatf("SM %0d: %s not done within %0d cycles", sm, what, limit));
       return;
@@ -431,10 +427,15 @@ task automatic order_lwait(int unsigned sm, int index, longint limit, string wha
   end
 endtask
 
+// Barrier wakes are retired by the issue model itself, so a wait is also done once its warp is
+// no longer pending
 function automatic bit order_done(int unsigned sm, int index);
+  int unsigned warp;
   if (index >= order_rec[sm].size()) return 1'b0;
+  warp = order_rec[sm][index].in.warp;
   return order_rec[sm][index].answered ||
-      response_beats(order_rec[sm][index].in.op, order_rec[sm][index].in.size) == 0;
+      response_beats(order_rec[sm][index].in.op, order_rec[sm][index].in.size) == 0 ||
+      (order_pending[sm][warp] == index && !wpending[sm][warp]);
 endfunction
 
 // Instruction builders with a chosen warp
@@ -749,8 +750,15 @@ function automatic string litmus_events(imd_order_check check, int unsigned memb
                           rec_complete(sm, index), -1, flip));
       end
       OpTxbarWait: begin
-        void'(check.fence(name, sm, 1'b0, 1'b0, ScopeCluster, rec_accept(sm, index),
-                          rec_complete(sm, index), -1, flip));
+        longint complete = rec_complete(sm, index);
+
+        // Without the wake beat, the warp's next instruction bounds the completion
+        for (int n = s + 1; n < steps.size() && complete == Never; n++) begin
+          if (steps[n].thread == steps[s].thread && steps[n].warp == steps[s].warp)
+            complete = rec_accept(sm, steps[n].index) - 1;
+        end
+        void'(check.fence(name, sm, 1'b0, 1'b0, ScopeCluster, rec_accept(sm, index), complete,
+                          -1, flip));
       end
       default: ;
     endcase
@@ -874,30 +882,22 @@ task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int uns
       steps.push_back(step(0, OpStore, 1, "", x_rank, x, stamp | 1));
       steps[$].txbar_en = 1'b1;
       steps[$].txbar = bar;
-      steps[$].claim = 1'b1;
       steps.push_back(step(1, OpTxbarExpect, 2, "expect", c_rank, bar, 4));
-      steps[$].claim = 1'b1;
       steps.push_back(step(1, OpTxbarWait, 2, "wait", c_rank, bar));
-      steps[$].claim = 1'b1;
       steps.push_back(step(1, OpLoad, 2, "x", x_rank, x));
-      steps[$].claim = 1'b1;
-      check.set_initial(members[x_rank], x / 4, mem[members[x_rank]][x/4]);
+      litmus_words(check, members, steps);
       litmus_execute(steps, sms, delays, 3000);
       outcome = litmus_events(check, members, steps, sms);
       litmus_judge(check, outcome, 1'b0, shape_name, run);
       foreach (steps[s]) begin
         int unsigned sm = sms[steps[s].thread];
         if (!(steps[s].op inside {OpLoad, OpTxbarWait})) continue;
-        if (order_rec[sm][steps[s].index].status != StOk) begin
+        if (order_rec[sm][steps[s].index].answered &&
+            order_rec[sm][steps[s].index].status != StOk) begin
           tb_error($sformatf("%s run %0d: %s status %s", shape_name, run, steps[s].name,
                              order_rec[sm][steps[s].index].status.name()));
         end
       end
-
-      // The model did not see the claimed steps; give it their results
-      mem[members[x_rank]][x/4] = stamp | 1;
-      mem[members[c_rank]][bar/4] = 32'h0;
-      mem[members[c_rank]][bar/4+1] = 32'h8001_0001;
       return;
     end
   endcase
