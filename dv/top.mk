@@ -1,8 +1,8 @@
 # Top-level testbench: one Verilator binary per build configuration
 
-TOP_TB_SOURCES := dv/model/imd_ref_pkg.sv dv/tb/imd_tb_pkg.sv dv/tb/imd_tb_issue.sv \
+TOP_TB_SOURCES := dv/model/imd_ref_pkg.sv dv/tb/imd_tb_pkg.sv dv/model/imd_order_pkg.sv dv/tb/imd_tb_issue.sv \
   dv/tb/imd_tb_lmem.sv dv/tb/imd_tb_l1.sv dv/tb/imd_tb_apb.sv dv/tb/imd_tb_top.sv
-TOP_TB_DEPS := $(TOP_TB_SOURCES) dv/tb/imd_tb_tests.svh dv/tests/cases/top_tests.txt
+TOP_TB_DEPS := $(TOP_TB_SOURCES) $(wildcard dv/tb/*.svh) dv/tests/cases/top_tests.txt
 TOP_RTL ?= -f $(RTL_F)
 TOP_RTL_DEPS ?= $(wildcard rtl/*.sv rtl/*.f)
 # Verilator inlines every task and function at each call site and unrolls short loops, which
@@ -41,7 +41,7 @@ endif
 # run on every build of the matrix but the 16-SM one, which runs the group "full" (the throughput
 # measurements) and the tests of TOP_FULL_ALSO. TOP_ONLY picks labels out of the list.
 TOP_CASES := dv/tests/cases/top_tests.txt
-TOP_FULL_ALSO := latency random
+TOP_FULL_ALSO := latency random order_mp order_sb order_iriw order_cbar order_txbar cbar_latency mcast16k copy_bandwidth
 TOP_ONLY ?=
 top_cases = $(shell awk -v c=$(1) '!/^\#/ && NF >= 4 && $$4 == c {print $$1}' $(TOP_CASES))
 top_case_field = $(shell awk -v l=$(2) -v n=$(3) '!/^\#/ && $$1 == l {print $$n; exit}' $(TOP_CASES))

@@ -1,7 +1,5 @@
 // Four-phase L1 handshake responder
 
-`include "../model/imd_order_pkg.sv"
-
 module imd_tb_l1
   import imd_order_pkg::*;
   import imd_tb_pkg::*;
