@@ -356,25 +356,25 @@ Instruction summary
      - none
      - 1
      - release done
-     - not built
+     - built
    * - ``fence.acq``
      - 0x8
      - none
      - 1
      - acquire done
-     - not built
+     - built
    * - ``cbar.arrive.release``
      - 0x9
      - none
      - 1
      - release done and arrival counted
-     - not built
+     - built in the node (see `Cluster barrier`_)
    * - ``cbar.wait.acquire``
      - 0xA
      - none
      - 1
      - barrier released, with warp mask
-     - not built
+     - built in the node (see `Cluster barrier`_)
 
 Opcodes 0xB to 0xF, sizes 5 to 7, atomic sizes other than 2 and 3 and
 atomic function 0xF are reserved. The SM must not issue them.
@@ -1483,29 +1483,29 @@ defines them. Each section says what the fabric does in this release.
 Fences
 ------
 
-*Not built in this release.* Every ``fence.rel`` and ``fence.acq``
-returns one beat with ``StUnsupported``, and the L1 request outputs stay
-low.
-
 ``fence.rel`` and ``fence.acq`` take their scope from ``scope`` and have
 the semantics given under `Ordering`_. Each completes with one beat
-without data. A release's ``status`` is ``StOk``, or the status of the
-first posted store or barrier update that failed since the SM's previous
-release completion. An acquire's ``status`` is ``StOk``.
+without data, with ``lane_status`` all ``StOk`` and ``warp_mask`` zero.
+An acquire's ``status`` is ``StOk``. A release's ``status`` is
+``StOk``, or the status of the first posted store or barrier update that
+failed since the SM's previous release completion. A failure counts from
+the cycle its acknowledgment reaches the node, or, for an issue check,
+from the cycle its instruction sends its first flit. A release can
+therefore also report a failure of a store accepted after it, when that
+failure arrives before the release completes.
 
-A device-scope release raises ``l1_drain_req_o`` and completes after
-``l1_drain_ack_i`` has risen. A device-scope acquire does the same with
-``l1_inv_req_o`` and ``l1_inv_ack_i``. One handshake may serve several
-fences pending at once.
+The SM may keep issuing while fences are pending. A fence never holds
+the issue port, and writes accepted after a release are counted in the
+new epoch, so they do not delay it.
 
 Every write, atomic and barrier update carries the SM's current fence
 epoch in its flit, and its acknowledgment returns it. The node counts
 the writes in flight per destination and epoch:
 
-* a write, atomic or barrier update to another rank from when it is sent
-  until its acknowledgment,
-* a local-port write, and an own-rank operation including barrier
-  updates, against the own rank until the target has performed it,
+* a write, atomic or barrier update from when it is sent until its
+  acknowledgment, including those to the own rank,
+* a local-port write against the own rank from its acceptance until the
+  target has performed it,
 * a bulk copy once against each of its destinations, from its issue
   until that destination's acknowledgment.
 
@@ -1514,26 +1514,51 @@ that epoch is zero, and it completes when the counts of the epoch it left
 are zero for every rank in its scope. A release therefore never skips a
 write that an earlier release of narrower scope left behind. For example,
 after a store to rank 2, a block release and a cluster release, the
-cluster release completes only once the store is acknowledged.
+cluster release completes only once the store is acknowledged. Releases
+accepted before the same epoch change form one batch. The batch waits
+for the widest scope among them, and its beats leave one per cycle,
+lowest warp first, all with the same ``status``. A release accepted
+after the change waits for the next one.
+
+An acquire completes once every load and atomic that the SM accepted
+before it has delivered its last response beat. Loads and atomics
+accepted after it never delay it. Acquires pending at once complete
+together in the same way as releases.
+
+A device-scope release batch raises ``l1_drain_req_o`` once its counts
+are zero, lowers it when ``l1_drain_ack_i`` is high, and completes when
+``l1_drain_ack_i`` is low again. A device-scope acquire batch does the
+same with ``l1_inv_req_o`` and ``l1_inv_ack_i`` after its loads have
+returned. One handshake serves every fence of a batch. Block and cluster
+scope never raise either request.
+
+``exit_status_o`` shows the status that the next release would report.
 
 Cluster barrier
 ---------------
 
-*Not built in this release.* ``cbar.arrive.release`` and
-``cbar.wait.acquire`` return one beat with ``StUnsupported``.
+The node's half of the barrier is built. The combining tree across the
+nodes (``imd_cbar``) is not built in this release. In its place the top
+level flips the phase of every live member of a cluster in the cycle
+after the last member's arrival.
 
-``cbar.arrive.release`` first performs a cluster-scope release. It then
-counts the warp's arrival, and completes with one beat like a release.
-When the block's arrivals reach the warp count loaded at launch, the node
-sends one arrival to the cluster barrier. When every member of the
-cluster has arrived, the cluster's phase flips and every member is
-released. Each warp must arrive once per phase.
+``cbar.arrive.release`` first performs a cluster-scope release and
+completes with one beat like a release, with ``op`` ``OpCbarArrive``. The
+node counts the arrival when that beat leaves, and when the block's
+arrivals reach the warp count loaded at launch, the node sends one
+arrival to the cluster barrier and starts counting again from zero. When
+every member of the cluster has arrived, the cluster's phase flips and
+every member is released. Each warp must arrive once per phase.
 
-``cbar.wait.acquire`` with ``phase`` *p* completes once the cluster's
-phase bit differs from *p*, at once if that has already happened, and
-then acts as a cluster-scope acquire. The phase bit is 0 after launch.
-All warps of a node released at once complete with one beat whose
-``warp_mask`` names them.
+``cbar.wait.acquire`` with ``phase`` *p* completes once the node's copy
+of the cluster's phase bit differs from *p*, at once if that has already
+happened, and then acts as a cluster-scope acquire. The phase bit is 0
+after launch, and the arrival count and the phase are cleared while the
+block is not live. The waits released by one phase flip, and those
+found already released while the same acquire batch forms, complete
+with one beat whose ``warp_mask`` names them and whose ``warp`` is the
+lowest of them. A wait that completes at once also carries its own
+warp in ``warp_mask``.
 
 Transaction barriers
 --------------------

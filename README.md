@@ -34,11 +34,12 @@ Built and tested in this release:
 - SECDED per 32-bit word with correction, scrubbing, poison and one-shot error injection.
 - Cluster maps, launch with refusals, cluster isolation, the error log and the interrupt over APB4.
 - The target's half of bulk copies: bulk-channel writes and one in-order acknowledgment per copy.
+- The scope unit: acknowledgment counters per destination and epoch, releases and acquires at block, cluster and device scope, the L1 drain and invalidate handshakes, and the release status of posted errors.
+- The node's half of the cluster barrier: arrivals counted against the block's warp count, and parked waits released together by one response beat with their warp mask.
 
 Not built yet (the ports are present at their final width; see the known issues):
 
-- Fences and the scope unit with its L1 drain and invalidate handshakes.
-- The transaction-barrier engine, the bulk engine, the multicast replicator and the hardware cluster barrier.
+- The transaction-barrier engine, the bulk engine, the multicast replicator and the combining tree of the hardware cluster barrier.
 - Block exit and the watchdog.
 
 ## Configuration
@@ -108,10 +109,10 @@ The ASAP7 figures (`make synth`, `make pnr`) have not been produced, see the kno
 Each line is a failing test, a missed target or a feature not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
 - `alltoall` (`make test-top`, 16 SMs): the worst SM delivers 72.1% of 32 B/cycle against the 75% target, with a mean of 76.4%. The router alone reaches 78%, so the loss is at the target queues and the injection side. The architecture's next step, a lookahead of one entry on different words at the ordered queue's head, is not built.
-- Not built: the scope unit (fences at block, cluster and device scope, acknowledgment counting, the L1 drain and invalidate handshakes). Fence instructions complete with `StUnsupported` and the L1 requests are never raised.
+- The node counts a local-port write as performed when its response leaves the target, which is at or after the write's last bank write. The target's own write-done pulse is not built.
 - Not built: the transaction-barrier engine. `txbar.wait` completes with `StUnsupported`, barrier-update flits are answered with `StUnsupported`, and a store with `txbar_en` writes its data and is acknowledged with `StUnsupported`.
 - Not built: the bulk engine and the multicast replicator. Bulk instructions complete with `StUnsupported`. The target's half (bulk-channel writes and the in-order per-copy acknowledgment) is built and tested in `make test-target`.
-- Not built: the hardware cluster barrier. `cbar` instructions complete with `StUnsupported`, and the 20-cycle target is not measured.
+- Not built: the combining tree of the hardware cluster barrier. The top level stands in for it by releasing every live member of a cluster in the cycle after the last member's arrival, so the 20-cycle target is not measured.
 - Not built: block exit and the watchdog. The exit request is never acknowledged, and the watchdog registers are unmapped.
 - Not built: `make synth`, `make pnr` and the `syn/` folder. No timing at 533 MHz has been measured. Gate-level estimates made while designing put the router's allocation stage at 51 two-input gate levels and the SECDED correction plus floating-point alignment at about 1.5 ns, both of which need checking in the flow.
 - Not built: the `coverage` and `formal` CI targets, which follow once every unit runs at the top level.
