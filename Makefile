@@ -39,6 +39,7 @@ include dv/router/router.mk
 include dv/target/target.mk
 include dv/alu/alu.mk
 include dv/ctrl/ctrl.mk
+include dv/cbar/cbar.mk
 include dv/top.mk
 include model/model.mk
 include dv/mutants/mutants.mk
@@ -70,7 +71,7 @@ elab-%:
 
 test: test-units test-top
 
-test-units: test-router test-target test-alu test-ctrl
+test-units: test-router test-target test-alu test-ctrl test-cbar
 
 # Run the CI stages one after another, keeping on past a failure. Parallel jobs are capped
 # because a testbench build of the target takes up to 6 GB in the C++ compiler.
