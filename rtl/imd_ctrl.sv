@@ -29,10 +29,18 @@ module imd_ctrl
     input  logic        [     Sms-1:0]      ecc_inject_taken_i,
     input  logic        [     Sms-1:0]      init_done_i,
     input  err_report_t [     Sms-1:0][1:0] err_i,
-    input  logic        [     Sms-1:0]      node_exit_i
+    input  logic        [     Sms-1:0]      node_exit_i,
+    // Block state, barrier and watchdog
+    input  logic        [     Sms-1:0]      exit_busy_i,
+    input  logic        [     Sms-1:0]      exit_start_i,
+    input  logic        [     Sms-1:0]      cbar_phase_i,
+    input  logic        [     Sms-1:0]      cbar_arrived_i,
+    input  watch_t      [     Sms-1:0]      watch_i
 );
 
   localparam int unsigned CountW = 16;
+  localparam int unsigned LimitW = 16;
+  localparam logic [LimitW-1:0] LimitReset = LimitW'(64);
   localparam logic [ShareW-1:0] ShareFull = ShareW'(16);
   localparam logic [ShareW-1:0] ShareReset = ShareW'(4);
 
@@ -53,6 +61,10 @@ module imd_ctrl
   localparam logic [ApbAddrW-1:0] AddrErrCount = 12'h03c;
   localparam logic [ApbAddrW-1:0] AddrIrqEnable = 12'h040;
   localparam logic [ApbAddrW-1:0] AddrCeCount = 12'h044;
+  localparam logic [ApbAddrW-1:0] AddrWatchLimit = 12'h050;
+  localparam logic [ApbAddrW-1:0] AddrWatchWaitLimit = 12'h054;
+  localparam logic [ApbAddrW-1:0] AddrWatchExpired = 12'h058;
+  localparam logic [ApbAddrW-1:0] AddrWatchWaitExpired = 12'h05c;
 
   // Per-SM registers sit at 0x100 + 16 * sm
   localparam logic [ApbAddrW-9:0] BlockPage = 4'h1;
@@ -76,6 +88,10 @@ module imd_ctrl
     RegErrCount,
     RegIrqEnable,
     RegCeCount,
+    RegWatchLimit,
+    RegWatchWaitLimit,
+    RegWatchExpired,
+    RegWatchWaitExpired,
     RegBlockCfg,
     RegRankMap0,
     RegRankMap1,
@@ -150,6 +166,13 @@ module imd_ctrl
   logic                            irq_enable_q;
   launch_result_e                  launch_result_q;
   logic           [ClusterIdW-1:0] launch_id_q;
+  logic           [    LimitW-1:0] watch_limit_q;
+  logic           [    LimitW-1:0] watch_wait_limit_q;
+
+  // Watchdog
+  err_report_t                     watch_err;
+  logic           [       Sms-1:0] watch_expired;
+  logic           [       Sms-1:0] watch_wait_expired;
 
   // ECC injection
   logic           [          31:0] inject_word;
@@ -165,6 +188,9 @@ module imd_ctrl
   logic           [ClusterIdW-1:0] sel_cluster;
   logic           [     RankW-1:0] sel_rank;
   logic                            sel_init_done;
+  logic                            sel_phase;
+  logic                            sel_arrived;
+  logic                            sel_exiting;
 
   // Launch plan, formed in the setup phase
   logic           [ClusterIdW-1:0] plan_id;
@@ -224,6 +250,10 @@ module imd_ctrl
           AddrErrCount: reg_sel = RegErrCount;
           AddrIrqEnable: reg_sel = RegIrqEnable;
           AddrCeCount: reg_sel = RegCeCount;
+          AddrWatchLimit: reg_sel = RegWatchLimit;
+          AddrWatchWaitLimit: reg_sel = RegWatchWaitLimit;
+          AddrWatchExpired: reg_sel = RegWatchExpired;
+          AddrWatchWaitExpired: reg_sel = RegWatchWaitExpired;
           default: reg_sel = RegNone;
         endcase
       end
@@ -236,7 +266,8 @@ module imd_ctrl
 
   assign readable = (reg_sel != RegNone) && (reg_sel != RegLaunch);
   assign writable = reg_sel inside {RegRemoteShare, RegEccInject, RegLaunch, RegErrStatus,
-                                    RegIrqEnable, RegBlockCfg, RegRankMap0, RegRankMap1};
+                                    RegIrqEnable, RegWatchLimit, RegWatchWaitLimit, RegBlockCfg,
+                                    RegRankMap0, RegRankMap1};
   assign decode_error = pwrite_i ? !writable : !readable;
 
   // Sample the transfer in the setup phase, or again while an access waits
@@ -286,6 +317,9 @@ module imd_ctrl
     sel_cluster   = '0;
     sel_rank      = '0;
     sel_init_done = 1'b0;
+    sel_phase     = 1'b0;
+    sel_arrived   = 1'b0;
+    sel_exiting   = 1'b0;
     for (int sm = 0; sm < Sms; sm++) begin
       if (reg_sm_onehot[sm]) begin
         sel_block_cfg = block_cfg_q[sm];
@@ -294,6 +328,9 @@ module imd_ctrl
         sel_cluster   = node_cfg_q[sm].cluster;
         sel_rank      = node_cfg_q[sm].rank;
         sel_init_done = init_done_i[sm];
+        sel_phase     = cbar_phase_i[sm];
+        sel_arrived   = cbar_arrived_i[sm];
+        sel_exiting   = exit_busy_i[sm];
       end
     end
   end
@@ -317,10 +354,25 @@ module imd_ctrl
       RegErrCount: read_data = 32'(log_count);
       RegIrqEnable: read_data = {31'b0, irq_enable_q};
       RegCeCount: read_data = 32'(log_ce_count);
+      RegWatchLimit: read_data = 32'(watch_limit_q);
+      RegWatchWaitLimit: read_data = 32'(watch_wait_limit_q);
+      RegWatchExpired: read_data = 32'(watch_expired);
+      RegWatchWaitExpired: read_data = 32'(watch_wait_expired);
       RegBlockCfg: read_data = block_cfg_word(sel_block_cfg);
       RegRankMap0: read_data = sel_rank_map[7:0];
       RegRankMap1: read_data = sel_rank_map[15:8];
-      RegBlockState: read_data = {12'b0, sel_rank, sel_cluster, 6'b0, sel_init_done, sel_live};
+      RegBlockState:
+      read_data = {
+        12'b0,
+        sel_rank,
+        sel_cluster,
+        3'b0,
+        sel_exiting,
+        sel_arrived,
+        sel_phase,
+        sel_init_done,
+        sel_live
+      };
       default: read_data = '0;
     endcase
   end
@@ -328,8 +380,10 @@ module imd_ctrl
   // Global registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      share_q      <= ShareReset;
-      irq_enable_q <= 1'b0;
+      share_q            <= ShareReset;
+      irq_enable_q       <= 1'b0;
+      watch_limit_q      <= LimitReset;
+      watch_wait_limit_q <= '0;
     end else if (write_q) begin
       if (write_sel_q == RegRemoteShare && write_strobe_q[0]) begin
         share_q <= write_data_q[ShareW-1:0];
@@ -337,8 +391,31 @@ module imd_ctrl
       if (write_sel_q == RegIrqEnable && write_strobe_q[0]) begin
         irq_enable_q <= write_data_q[0];
       end
+      if (write_sel_q == RegWatchLimit) begin
+        watch_limit_q <= merge_bytes(32'(watch_limit_q), write_data_q, write_strobe_q) [LimitW-1:0];
+      end
+      if (write_sel_q == RegWatchWaitLimit) begin
+        watch_wait_limit_q <=
+            merge_bytes(32'(watch_wait_limit_q), write_data_q, write_strobe_q) [LimitW-1:0];
+      end
     end
   end
+
+  // Watch trackers, copies, fences, exits and parked waits
+  imd_watchdog #(
+      .Cfg(Cfg)
+  ) u_watchdog (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .watch_i       (watch_i),
+      .exit_busy_i   (exit_busy_i),
+      .exit_start_i  (exit_start_i),
+      .limit_i       (watch_limit_q),
+      .wait_limit_i  (watch_wait_limit_q),
+      .report_o      (watch_err),
+      .expired_o     (watch_expired),
+      .wait_expired_o(watch_wait_expired)
+  );
 
   assign remote_share_o = (share_q > ShareFull) ? ShareFull : share_q;
 
@@ -495,6 +572,7 @@ module imd_ctrl
       .clk                 (clk),
       .rst_n               (rst_n),
       .err_i               (err_i),
+      .watch_err_i         (watch_err),
       .launch_err_i        (launch_refused),
       .launch_err_sm_i     (plan_sm_q),
       .launch_err_cluster_i(plan_id_q),

@@ -10,6 +10,7 @@ module imd_ctrl_errlog
     input  logic                              clk,
     input  logic                              rst_n,
     input  err_report_t [       Sms-1:0][1:0] err_i,
+    input  err_report_t                       watch_err_i,
     input  logic                              launch_err_i,
     input  logic        [       SmW-1:0]      launch_err_sm_i,
     input  logic        [ClusterIdW-1:0]      launch_err_cluster_i,
@@ -30,9 +31,10 @@ module imd_ctrl_errlog
   localparam int unsigned WeightW = ExtraW + 1;
   localparam int unsigned ReportMax = 2 ** ExtraW;
   localparam int unsigned NodeCountW = $clog2(ReportMax * NodeReports + 1);
+  localparam int unsigned WatchCountW = ExtraW + 1;
   localparam int unsigned TreeLevels = (NodeReports > 1) ? $clog2(NodeReports) : 1;
   localparam int unsigned TreeLeaves = 2 ** TreeLevels;
-  localparam int unsigned BatchW = NodeCountW + 1;
+  localparam int unsigned BatchW = NodeCountW + 2;
   localparam logic [CountW-1:0] CountMax = '1;
 
   typedef struct packed {
@@ -46,6 +48,7 @@ module imd_ctrl_errlog
   // Registered node reports
   record_t [ NodeReports-1:0]                 node_q;
   logic    [ NodeReports-1:0][    ExtraW-1:0] node_extra_q;
+  logic    [ NodeReports-1:0][    ExtraW-1:0] node_extra_ce_q;
 
   // Summary of one cycle of node reports
   logic    [ NodeReports-1:0]                 node_valid;
@@ -66,7 +69,11 @@ module imd_ctrl_errlog
   logic    [  NodeCountW-1:0]                 node_count_q;
   logic    [  NodeCountW-1:0]                 node_ce_count_q;
 
-  // Batch with the launch refusal behind the node reports
+  // Watchdog report, one per cycle
+  record_t                                    watch_q;
+  logic    [ WatchCountW-1:0]                 watch_count_q;
+
+  // Batch with the watchdog and the launch refusal behind the node reports
   record_t                                    refusal;
   record_t                                    batch_first;
   record_t                                    batch_pick;
@@ -88,8 +95,9 @@ module imd_ctrl_errlog
   // Register node reports
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      node_q       <= '0;
-      node_extra_q <= '0;
+      node_q          <= '0;
+      node_extra_q    <= '0;
+      node_extra_ce_q <= '0;
     end else begin
       for (int sm = 0; sm < Sms; sm++) begin
         for (int port = 0; port < 2; port++) begin
@@ -99,6 +107,7 @@ module imd_ctrl_errlog
           node_q[2*sm+port].source   <= err_i[sm][port].source;
           node_q[2*sm+port].offset   <= err_i[sm][port].offset;
           node_extra_q[2*sm+port]    <= err_i[sm][port].extra;
+          node_extra_ce_q[2*sm+port] <= err_i[sm][port].extra_ce;
         end
       end
     end
@@ -110,14 +119,11 @@ module imd_ctrl_errlog
     assign node_ce[index] = node_q[index].valid && (node_q[index].kind == ErrCorrected);
   end
 
-  // Weigh each report as itself plus its unreported errors
-  // An unreported error has no kind, so it goes into CE_COUNT only when the report it rides
-  // with is a corrected one. A unit reports its first error of a cycle and counts the rest of any
-  // kind, so CE_COUNT can gain refusals behind a corrected report and miss corrected errors
-  // behind an uncorrectable one.
+  // Weigh each report as itself plus its unreported errors, and the corrected ones alone
   for (genvar index = 0; index < NodeReports; index++) begin : g_weight
     assign node_weight[index] = node_valid[index] ? WeightW'(node_extra_q[index]) + 1'b1 : '0;
-    assign node_ce_weight[index] = node_ce[index] ? node_weight[index] : '0;
+    assign node_ce_weight[index] = node_valid[index] ?
+        WeightW'(node_extra_ce_q[index]) + WeightW'(node_ce[index]) : '0;
   end
 
   // Pick the lowest report and the lowest uncorrectable one
@@ -154,6 +160,21 @@ module imd_ctrl_errlog
   assign node_count    = count_tree[1];
   assign node_ce_count = ce_tree[1];
 
+  // Register the watchdog report beside the node batch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_q       <= '0;
+      watch_count_q <= '0;
+    end else begin
+      watch_q.valid    <= watch_err_i.valid;
+      watch_q.kind     <= ErrWatchdog;
+      watch_q.reporter <= watch_err_i.source;
+      watch_q.source   <= watch_err_i.source;
+      watch_q.offset   <= watch_err_i.offset;
+      watch_count_q    <= watch_err_i.valid ? WatchCountW'(watch_err_i.extra) + 1'b1 : '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_q         <= '0;
@@ -176,9 +197,9 @@ module imd_ctrl_errlog
           source: '0,
           offset: OffsetW'(launch_err_cluster_i)
       };
-  assign batch_first = first_q.valid ? first_q : refusal;
+  assign batch_first = first_q.valid ? first_q : watch_q.valid ? watch_q : refusal;
   assign batch_any = batch_first.valid;
-  assign batch_count = BatchW'(node_count_q) + BatchW'(launch_err_i);
+  assign batch_count = BatchW'(node_count_q) + BatchW'(watch_count_q) + BatchW'(launch_err_i);
 
   // Hold the first report, unless it is corrected and an uncorrectable one is in the batch
   assign batch_pick = (batch_first.kind == ErrCorrected && first_ue_q.valid) ? first_ue_q :
@@ -242,8 +263,15 @@ module imd_ctrl_errlog
       extra_with_report_a :
       assert property (@(posedge clk) disable iff (!rst_n)
                        err_i[sm][port].extra != '0 |-> err_i[sm][port].valid);
+      corrected_within_extra_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       err_i[sm][port].extra_ce <= err_i[sm][port].extra);
     end
   end
+  watch_kind_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   watch_err_i.valid |-> watch_err_i.kind == ErrWatchdog &&
+                                         watch_err_i.extra_ce == '0);
   ce_within_count_a :
   assert property (@(posedge clk) disable iff (!rst_n) node_ce_count_q <= node_count_q);
   empty_count_a :

@@ -304,13 +304,17 @@ package imd_pkg;
     ErrPosted      = 3'd7
   } err_kind_e;
 
-  // Error report from a unit to the log
+  // Error report from a unit to the log: extra counts the errors of the same cycle that were not
+  // reported, and extra_ce the corrected ECC errors among them
+  localparam int unsigned ErrExtraW = 4;
+
   typedef struct packed {
-    logic                valid;
-    err_kind_e           kind;
-    logic [SmW-1:0]      source;
-    logic [OffsetW-1:0]  offset;
-    logic [3:0]          extra;
+    logic                 valid;
+    err_kind_e            kind;
+    logic [SmW-1:0]       source;
+    logic [OffsetW-1:0]   offset;
+    logic [ErrExtraW-1:0] extra;
+    logic [ErrExtraW-1:0] extra_ce;
   } err_report_t;
 
   // Decode helpers

@@ -36,6 +36,11 @@ module imd_ctrl_harness
   logic        [     Sms-1:0]      init_done;
   err_report_t [     Sms-1:0][1:0] err;
   logic        [     Sms-1:0]      node_exit;
+  logic        [     Sms-1:0]      exit_busy;
+  logic        [     Sms-1:0]      exit_start;
+  logic        [     Sms-1:0]      cbar_phase;
+  logic        [     Sms-1:0]      cbar_arrived;
+  watch_t      [     Sms-1:0]      watch;
 
   imd_ctrl #(
       .Cfg(Cfg)
@@ -59,24 +64,43 @@ module imd_ctrl_harness
       .ecc_inject_taken_i(ecc_inject_taken),
       .init_done_i       (init_done),
       .err_i             (err),
-      .node_exit_i       (node_exit)
+      .node_exit_i       (node_exit),
+      .exit_busy_i       (exit_busy),
+      .exit_start_i      (exit_start),
+      .cbar_phase_i      (cbar_phase),
+      .cbar_arrived_i    (cbar_arrived),
+      .watch_i           (watch)
   );
 
   // Outputs widened to the largest build for the reference model
   ecc_inject_t [MaxSms-1:0] inject_all;
   node_cfg_t   [MaxSms-1:0] node_cfg_all;
   logic        [MaxSms-1:0] init_done_all;
+  logic        [MaxSms-1:0] phase_all;
+  logic        [MaxSms-1:0] arrived_all;
+  logic        [MaxSms-1:0] exiting_all;
 
   always_comb begin
     inject_all    = '0;
     node_cfg_all  = '0;
     init_done_all = '0;
+    phase_all     = '0;
+    arrived_all   = '0;
+    exiting_all   = '0;
     for (int sm = 0; sm < Sms; sm++) begin
       inject_all[sm]    = ecc_inject[sm];
       node_cfg_all[sm]  = node_cfg[sm];
       init_done_all[sm] = init_done[sm];
+      phase_all[sm]     = cbar_phase[sm];
+      arrived_all[sm]   = cbar_arrived[sm];
+      exiting_all[sm]   = exit_busy[sm];
     end
   end
+
+  // Cycle count for the watchdog timing
+  int now;
+  initial now = 0;
+  always @(posedge clk) now++;
 
   imd_ctrl_ref        model;
 
@@ -167,7 +191,8 @@ module imd_ctrl_harness
     logic [31:0] care;
     bit          slverr;
     bit          expect_error;
-    model.read(addr, init_done_all, expected, care, expect_error);
+    model.read(addr, init_done_all, phase_all, arrived_all, exiting_all, expected, care,
+               expect_error);
     apb(1'b0, addr, '0, '0, data, slverr);
     model.check("pslverr of read", int'(addr), 32'(slverr), 32'(expect_error));
     model.check("read", int'(addr), data, expected, care);
@@ -183,7 +208,7 @@ module imd_ctrl_harness
 
   // Read every register and compare every output
   task automatic check_all();
-    for (int unsigned addr = 0; addr <= 12'h044; addr += 4) begin
+    for (int unsigned addr = 0; addr <= RegLast; addr += 4) begin
       read_reg(12'(addr));
     end
     for (int sm = 0; sm < MaxSms; sm++) begin
@@ -201,14 +226,15 @@ module imd_ctrl_harness
   task automatic send_reports(input report_t batch[Reports]);
     err_report_t [Sms-1:0][1:0] reports;
     for (int index = 0; index < Reports; index++) begin
-      reports[index/2][index%2].valid  = batch[index].valid;
-      reports[index/2][index%2].kind   = err_kind_e'(batch[index].kind);
+      reports[index/2][index%2].valid = batch[index].valid;
+      reports[index/2][index%2].kind = err_kind_e'(batch[index].kind);
       reports[index/2][index%2].source = batch[index].source;
       reports[index/2][index%2].offset = batch[index].offset;
-      reports[index/2][index%2].extra  = batch[index].extra;
+      reports[index/2][index%2].extra = batch[index].extra;
+      reports[index/2][index%2].extra_ce = batch[index].extra_ce;
       if (batch[index].valid) begin
         model.report(batch[index].kind, 4'(index / 2), batch[index].source, batch[index].offset,
-                     batch[index].extra);
+                     batch[index].extra, batch[index].extra_ce);
       end
     end
     #0.2;
@@ -631,6 +657,7 @@ module imd_ctrl_harness
     empty_batch(batch);
     for (int index = 0; index < Reports; index++) begin
       batch[index] = model.make_report_extra(KindCorrected, 4'(ExtraMax));
+      batch[index].extra_ce = 4'(ExtraMax);
     end
     send_reports(batch);
     settle();
@@ -796,6 +823,221 @@ module imd_ctrl_harness
     check_all();
   endtask
 
+  // Watchdog items: class 0 trackers, 1 copies, 2 fence, 3 exit, 4 parked waits
+  task automatic set_item(input int sm, input int item_class, input int index, input bit busy,
+                          input bit start);
+    unique case (item_class)
+      ClassTracker: begin
+        watch[sm].tracker_busy[index]  = busy;
+        watch[sm].tracker_start[index] = start;
+      end
+      ClassCopy: begin
+        watch[sm].copy_busy[index]  = busy;
+        watch[sm].copy_start[index] = start;
+      end
+      ClassFence: begin
+        watch[sm].fence_busy  = busy;
+        watch[sm].fence_start = start;
+      end
+      ClassExit: begin
+        exit_busy[sm]  = busy;
+        exit_start[sm] = start;
+      end
+      default: begin
+        watch[sm].wait_busy[index]  = busy;
+        watch[sm].wait_start[index] = start;
+      end
+    endcase
+  endtask
+
+  // Start items in one cycle; they stay busy until ended
+  task automatic start_items(input int sm[$], input int item_class[$], input int index[$]);
+    #0.2;
+    foreach (sm[item]) set_item(sm[item], item_class[item], index[item], 1'b1, 1'b1);
+    @(posedge clk);
+    #0.2;
+    foreach (sm[item]) set_item(sm[item], item_class[item], index[item], 1'b1, 1'b0);
+  endtask
+
+  task automatic end_items();
+    #0.2;
+    watch = '0;
+    exit_busy = '0;
+    exit_start = '0;
+    @(posedge clk);
+  endtask
+
+  // Poll an expired register until the SM's bit rises; returns the cycles since start
+  task automatic wait_expired(input logic [11:0] addr, input int sm, input int start,
+                              input int limit_cycles, output int seen);
+    logic [31:0] data;
+    bit          slverr;
+    seen = -1;
+    while (now - start <= limit_cycles + limit_cycles / 2 + 64) begin
+      apb(1'b0, addr, '0, '0, data, slverr);
+      if (data[sm]) begin
+        seen = now - start;
+        break;
+      end
+    end
+  endtask
+
+  task automatic check_window(input string what, input int seen, input int limit_cycles);
+    model.check({what, " logged after the limit"}, seen, 32'(seen >= limit_cycles), 32'd1);
+    model.check({what, " logged within 1.5 limits"}, seen,
+                32'(seen >= 0 && seen <= limit_cycles + limit_cycles / 2 + 16), 32'd1);
+  endtask
+
+  task automatic test_watchdog();
+    int sms[$];
+    int classes[$];
+    int indexes[$];
+    int start;
+    int seen;
+    int limit_cycles;
+    int last;
+    $display("[%s] watchdog", Name);
+    last = Sms - 1;
+    write_reg(RegErrStatus, 32'd1);
+    write_reg(RegIrqEnable, 32'd1);
+    check_all();
+
+    // Write the limits a pass period ahead of the items they should time
+    write_reg(RegWatchLimit, 32'd1);
+    write_reg(RegWatchWaitLimit, 32'd2);
+    limit_cycles = LimitUnit;
+    repeat (limit_cycles + 16) @(posedge clk);
+    read_reg(RegWatchLimit);
+    read_reg(RegWatchWaitLimit);
+
+    // One tracker past a limit of 1024 cycles is logged once
+    sms = {last};
+    classes = {ClassTracker};
+    indexes = {int'(Cfg.trackers) - 1};
+    start = now;
+    start_items(sms, classes, indexes);
+    wait_expired(RegWatchExpired, last, start, limit_cycles, seen);
+    check_window("tracker", seen, limit_cycles);
+    $display("[%s] tracker logged %0d cycles after its start, limit %0d", Name, seen, limit_cycles);
+    model.report(KindWatchdog, 4'(last), 4'(last), 18'((ClassTracker << 8) | indexes[0]));
+    model.watch_expired[last] = 1'b1;
+    settle();
+    check_all();
+    repeat (2 * limit_cycles) @(posedge clk);
+    check_all();
+    end_items();
+    model.watch_expired = '0;
+    settle();
+    check_all();
+    write_reg(RegErrStatus, 32'd1);
+
+    // Items of every class in several SMs, started in one cycle, are each counted once. They
+    // are logged SM by SM, trackers first, so the first of them is held.
+    sms = {};
+    classes = {};
+    indexes = {};
+    for (int tracker = 0; tracker < int'(Cfg.trackers); tracker += 3) begin
+      sms.push_back(0);
+      classes.push_back(ClassTracker);
+      indexes.push_back(tracker);
+    end
+    for (int copy = 0; copy < Copies; copy++) begin
+      sms.push_back(last);
+      classes.push_back(ClassCopy);
+      indexes.push_back(copy);
+    end
+    sms.push_back(last);
+    classes.push_back(ClassFence);
+    indexes.push_back(0);
+    for (int sm = 0; sm < Sms; sm++) begin
+      sms.push_back(sm);
+      classes.push_back(ClassExit);
+      indexes.push_back(0);
+    end
+    start = now;
+    start_items(sms, classes, indexes);
+    repeat (limit_cycles + limit_cycles / 2 + 32) @(posedge clk);
+    for (int sm = 0; sm < Sms; sm++) begin
+      for (int item_class = ClassTracker; item_class <= ClassExit; item_class++) begin
+        foreach (sms[item]) begin
+          if (sms[item] == sm && classes[item] == item_class) begin
+            model.report(KindWatchdog, 4'(sm), 4'(sm), 18'((item_class << 8) | indexes[item]));
+          end
+        end
+      end
+      model.watch_expired[sm] = 1'b1;
+    end
+    check_all();
+    end_items();
+    model.watch_expired = '0;
+    settle();
+    check_all();
+    write_reg(RegErrStatus, 32'd1);
+
+    // Parked waits have their own limit, here 2048 cycles
+    sms = {};
+    classes = {};
+    indexes = {};
+    for (int warp = 0; warp < Warps; warp++) begin
+      sms.push_back(0);
+      classes.push_back(ClassWait);
+      indexes.push_back(warp);
+    end
+    start = now;
+    start_items(sms, classes, indexes);
+    wait_expired(RegWatchWaitExpired, 0, start, 2 * limit_cycles, seen);
+    check_window("parked wait", seen, 2 * limit_cycles);
+    foreach (sms[item]) begin
+      model.report(KindWatchdog, 4'd0, 4'd0, 18'((ClassWait << 8) | indexes[item]));
+    end
+    model.watch_wait_expired[0] = 1'b1;
+    settle();
+    check_all();
+    end_items();
+    model.watch_wait_expired = '0;
+    write_reg(RegWatchWaitLimit, 32'd0);
+    write_reg(RegErrStatus, 32'd1);
+
+    // Items that end or start again within the limit are never logged
+    for (int round = 0; round < 6; round++) begin
+      sms = {round % Sms};
+      classes = {round % 5};
+      indexes = {round};
+      start_items(sms, classes, indexes);
+      repeat (limit_cycles - 100 - 50 * round) @(posedge clk);
+      if (round % 2 == 1) begin
+        start_items(sms, classes, indexes);
+        repeat (limit_cycles - 100) @(posedge clk);
+      end
+      end_items();
+    end
+    repeat (2 * limit_cycles) @(posedge clk);
+    check_all();
+
+    // A limit of zero stops the watch, and a limit written later counts from the write
+    write_reg(RegWatchLimit, 32'd0);
+    sms = {0};
+    classes = {ClassFence};
+    indexes = {0};
+    start_items(sms, classes, indexes);
+    repeat (3 * limit_cycles) @(posedge clk);
+    check_all();
+    start = now;
+    write_reg(RegWatchLimit, 32'd1);
+    wait_expired(RegWatchExpired, 0, start, limit_cycles, seen);
+    check_window("fence after the limit is written", seen, limit_cycles);
+    model.report(KindWatchdog, 4'd0, 4'd0, 18'(ClassFence << 8));
+    model.watch_expired[0] = 1'b1;
+    check_all();
+    end_items();
+    model.watch_expired = '0;
+    write_reg(RegWatchLimit, 32'(LimitReset));
+    write_reg(RegErrStatus, 32'd1);
+    write_reg(RegIrqEnable, 32'd0);
+    settle();
+    check_all();
+  endtask
+
   // Random register traffic, launches, exits and reports against the model
   task automatic test_random();
     report_t batch[Reports];
@@ -828,6 +1070,7 @@ module imd_ctrl_harness
             batch[index] = model.make_report(3'(1 + model.pick(7)));
             if (model.pick(3) == 0) begin
               batch[index].extra = 4'(model.next_random());
+              batch[index].extra_ce = 4'(model.pick(32'(batch[index].extra) + 1));
             end
           end
         end
@@ -848,9 +1091,15 @@ module imd_ctrl_harness
         #0.2;
         init_done = init_done ^ (Sms'(1) << sm);
         @(posedge clk);
+      end else if (choice < 90) begin
+        #0.2;
+        cbar_phase   = cbar_phase ^ Sms'(model.next_random());
+        cbar_arrived = cbar_arrived ^ Sms'(model.next_random());
+        exit_busy    = exit_busy ^ Sms'(model.next_random());
+        @(posedge clk);
       end else begin
         settle();
-        read_reg((model.pick(2) == 0) ? 12'(4 * model.pick(18)) : RegBlockBase + 12'(4 * model.pick(
+        read_reg((model.pick(2) == 0) ? 12'(4 * model.pick(24)) : RegBlockBase + 12'(4 * model.pick(
                  4 * Sms)));
       end
       if (step % 100 == 99) begin
@@ -867,6 +1116,9 @@ module imd_ctrl_harness
     end
     #0.2;
     init_done = '1;
+    cbar_phase = '0;
+    cbar_arrived = '0;
+    exit_busy = '0;
     write_reg(RegEccInject, 32'h0);
   endtask
 
@@ -948,6 +1200,11 @@ module imd_ctrl_harness
     ecc_inject_taken = '0;
     node_exit = '0;
     err = '0;
+    exit_busy = '0;
+    exit_start = '0;
+    cbar_phase = '0;
+    cbar_arrived = '0;
+    watch = '0;
     for (int sm = 0; sm < Sms; sm++) begin
       init_done[sm] = (sm % 3) != 1;
     end
@@ -971,6 +1228,7 @@ module imd_ctrl_harness
     test_saturation();
     test_extra_errors();
     test_inject();
+    test_watchdog();
     test_random();
     test_reset_midway();
 

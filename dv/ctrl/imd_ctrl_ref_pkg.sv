@@ -20,6 +20,11 @@ package imd_ctrl_ref_pkg;
   localparam logic [11:0] RegErrCount = 12'h03c;
   localparam logic [11:0] RegIrqEnable = 12'h040;
   localparam logic [11:0] RegCeCount = 12'h044;
+  localparam logic [11:0] RegWatchLimit = 12'h050;
+  localparam logic [11:0] RegWatchWaitLimit = 12'h054;
+  localparam logic [11:0] RegWatchExpired = 12'h058;
+  localparam logic [11:0] RegWatchWaitExpired = 12'h05c;
+  localparam logic [11:0] RegLast = 12'h05c;
   localparam logic [11:0] RegBlockBase = 12'h100;
   localparam logic [31:0] ExpectId = 32'h494d_4453;
   localparam logic [31:0] ExpectVersion = 32'h0001_0000;
@@ -29,9 +34,19 @@ package imd_ctrl_ref_pkg;
   localparam logic [2:0] KindExited = 3'd3;
   localparam logic [2:0] KindRange = 3'd4;
   localparam logic [2:0] KindLaunch = 3'd5;
+  localparam logic [2:0] KindWatchdog = 3'd6;
   localparam logic [2:0] KindPosted = 3'd7;
   localparam int unsigned CountMax = 32'h0000_ffff;
   localparam int unsigned ExtraMax = 15;
+  localparam int unsigned LimitReset = 64;
+  localparam int unsigned LimitUnit = 1024;
+
+  // Watchdog offsets: item class in bits 10:8, index in bits 6:0
+  localparam int unsigned ClassTracker = 0;
+  localparam int unsigned ClassCopy = 1;
+  localparam int unsigned ClassFence = 2;
+  localparam int unsigned ClassExit = 3;
+  localparam int unsigned ClassWait = 4;
 
   // Addresses that must stay unmapped in every build
   localparam int unsigned UnmappedCount = 14;
@@ -40,10 +55,10 @@ package imd_ctrl_ref_pkg;
       12'h02c,
       12'h048,
       12'h04c,
-      12'h050,
-      12'h054,
-      12'h058,
-      12'h05c,
+      12'h060,
+      12'h064,
+      12'h080,
+      12'h0f8,
       12'h0fc,
       12'h200,
       12'hffc,
@@ -58,42 +73,48 @@ package imd_ctrl_ref_pkg;
     bit [3:0]  source;
     bit [17:0] offset;
     bit [3:0]  extra;
+    bit [3:0]  extra_ce;
   } report_t;
 
   class imd_ctrl_ref;
-    string              name;
-    cfg_t               cfg;
-    int                 sms;
-    int unsigned        rng;
-    int                 errors;
-    int                 checks;
+    string                    name;
+    cfg_t                     cfg;
+    int                       sms;
+    int unsigned              rng;
+    int                       errors;
+    int                       checks;
 
     // Register state
-    bit          [ 4:0] share;
-    bit                 irq_enable;
-    bit          [ 3:0] inject_sm;
-    bit                 inject_double;
-    bit                 inject_armed;
-    bit          [ 1:0] launch_result;
-    bit          [ 7:0] launch_id;
-    bit          [31:0] block_cfg     [MaxSms];
-    bit          [31:0] rank_map0     [MaxSms];
-    bit          [31:0] rank_map1     [MaxSms];
+    bit          [       4:0] share;
+    bit                       irq_enable;
+    bit          [       3:0] inject_sm;
+    bit                       inject_double;
+    bit                       inject_armed;
+    bit          [       1:0] launch_result;
+    bit          [       7:0] launch_id;
+    bit          [      15:0] watch_limit;
+    bit          [      15:0] watch_wait_limit;
+    bit          [MaxSms-1:0] watch_expired;
+    bit          [MaxSms-1:0] watch_wait_expired;
+    bit          [MaxSms-1:0] watch_care;
+    bit          [      31:0] block_cfg          [MaxSms];
+    bit          [      31:0] rank_map0          [MaxSms];
+    bit          [      31:0] rank_map1          [MaxSms];
 
     // Node state
-    bit                 live          [MaxSms];
-    bit                 launched      [MaxSms];
-    bit          [31:0] live_cfg      [MaxSms];
-    bit          [63:0] live_map      [MaxSms];
+    bit                       live               [MaxSms];
+    bit                       launched           [MaxSms];
+    bit          [      31:0] live_cfg           [MaxSms];
+    bit          [      63:0] live_map           [MaxSms];
 
     // Error log
-    bit                 log_valid;
-    bit          [ 2:0] log_kind;
-    bit          [ 3:0] log_reporter;
-    bit          [ 3:0] log_source;
-    bit          [17:0] log_offset;
-    int                 log_count;
-    int                 ce_count;
+    bit                       log_valid;
+    bit          [       2:0] log_kind;
+    bit          [       3:0] log_reporter;
+    bit          [       3:0] log_source;
+    bit          [      17:0] log_offset;
+    int                       log_count;
+    int                       ce_count;
 
     function new(cfg_t build, string build_name, int unsigned seed);
       cfg = build;
@@ -148,6 +169,11 @@ package imd_ctrl_ref_pkg;
       inject_armed = 1'b0;
       launch_result = '0;
       launch_id = '0;
+      watch_limit = 16'(LimitReset);
+      watch_wait_limit = '0;
+      watch_expired = '0;
+      watch_wait_expired = '0;
+      watch_care = '1;
       for (int sm = 0; sm < MaxSms; sm++) begin
         block_cfg[sm] = '0;
         rank_map0[sm] = '0;
@@ -166,7 +192,7 @@ package imd_ctrl_ref_pkg;
 
     // Apply one report and the unreported errors it carries, in arrival order
     function void report(bit [2:0] kind, bit [3:0] reporter, bit [3:0] source, bit [17:0] offset,
-                         bit [3:0] extra = '0);
+                         bit [3:0] extra = '0, bit [3:0] extra_ce = '0);
       bit take;
       take = !log_valid || (log_kind == KindCorrected && kind == KindUncorrected);
       if (log_valid && log_count < CountMax) begin
@@ -183,12 +209,9 @@ package imd_ctrl_ref_pkg;
         ce_count++;
       end
 
-      // Unreported errors never take the record; they count as corrected ones only with a
-      // corrected report
+      // Unreported errors never take the record, and the report names its corrected ones
       log_count = saturate(log_count + 32'(extra));
-      if (kind == KindCorrected) begin
-        ce_count = saturate(ce_count + 32'(extra));
-      end
+      ce_count  = saturate(ce_count + 32'(extra_ce));
     endfunction
 
     // Launch as the register map states it
@@ -238,8 +261,9 @@ package imd_ctrl_ref_pkg;
     endfunction
 
     // Expected read of one address
-    function void read(logic [11:0] addr, logic [MaxSms-1:0] init_done, output logic [31:0] value,
-                       output logic [31:0] care, output bit slverr);
+    function void read(logic [11:0] addr, logic [MaxSms-1:0] init_done, logic [MaxSms-1:0] phase,
+                       logic [MaxSms-1:0] arrived, logic [MaxSms-1:0] exiting,
+                       output logic [31:0] value, output logic [31:0] care, output bit slverr);
       int sm;
       int index;
       logic [MaxSms-1:0] present;
@@ -256,7 +280,17 @@ package imd_ctrl_ref_pkg;
           1: value = rank_map0[sm];
           2: value = rank_map1[sm];
           default: begin
-            value = {12'b0, live_cfg[sm][11:8], live_cfg[sm][7:0], 6'b0, init_done[sm], live[sm]};
+            value = {
+              12'b0,
+              live_cfg[sm][11:8],
+              live_cfg[sm][7:0],
+              3'b0,
+              exiting[sm],
+              arrived[sm],
+              phase[sm],
+              init_done[sm],
+              live[sm]
+            };
             if (!live[sm] && launched[sm]) begin
               care = 32'h0000_0003;
             end
@@ -282,6 +316,16 @@ package imd_ctrl_ref_pkg;
         RegErrCount: value = 32'(log_count);
         RegIrqEnable: value = {31'b0, irq_enable};
         RegCeCount: value = 32'(ce_count);
+        RegWatchLimit: value = 32'(watch_limit);
+        RegWatchWaitLimit: value = 32'(watch_wait_limit);
+        RegWatchExpired: begin
+          value = 32'(watch_expired);
+          care  = 32'(watch_care);
+        end
+        RegWatchWaitExpired: begin
+          value = 32'(watch_wait_expired);
+          care  = 32'(watch_care);
+        end
         default: slverr = 1'b1;
       endcase
     endfunction
@@ -311,6 +355,8 @@ package imd_ctrl_ref_pkg;
         RegLaunch: launch(data[7:0]);
         RegErrStatus: if (data[0]) clear_log();
         RegIrqEnable: if (strobe[0]) irq_enable = data[0];
+        RegWatchLimit: watch_limit = 16'(merge(32'(watch_limit), data, strobe));
+        RegWatchWaitLimit: watch_wait_limit = 16'(merge(32'(watch_wait_limit), data, strobe));
         default: return 1'b1;
       endcase
       return 1'b0;
@@ -344,11 +390,12 @@ package imd_ctrl_ref_pkg;
 
     function report_t make_report(bit [2:0] kind);
       report_t made;
-      made.valid  = 1'b1;
-      made.kind   = kind;
+      made.valid = 1'b1;
+      made.kind = kind;
       made.source = 4'(pick(sms));
       made.offset = 18'(next_random());
-      made.extra  = '0;
+      made.extra = '0;
+      made.extra_ce = '0;
       return made;
     endfunction
 
@@ -356,6 +403,7 @@ package imd_ctrl_ref_pkg;
       report_t made;
       made = make_report(kind);
       made.extra = extra;
+      made.extra_ce = 4'(pick(32'(extra) + 1));
       return made;
     endfunction
   endclass
