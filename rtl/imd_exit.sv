@@ -132,8 +132,7 @@ module imd_exit
   for (genvar sm = 0; sm < Sms; sm++) begin : g_sm_a
     request_held_until_ack_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     exit_req_i[sm] && !exit_ack_o[sm] && state_q[sm] != ExitIdle
-                     |=> exit_req_i[sm]);
+                     exit_req_i[sm] && !exit_ack_o[sm] |=> exit_req_i[sm] || exit_ack_o[sm]);
     request_low_after_ack_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      exit_ack_o[sm] && !exit_req_i[sm] |=> !exit_ack_o[sm]);

@@ -3,7 +3,7 @@
 module imd_ctrl_tb;
   import imd_pkg::*;
 
-  localparam int unsigned Harnesses = 3;
+  localparam int unsigned Harnesses = 5;
   localparam int unsigned CycleLimit = 400000;
 
   // Small and odd builds beside the one selected by the build defines
@@ -63,6 +63,26 @@ module imd_ctrl_tb;
       .clk   (clk),
       .done  (done[2]),
       .failed(failed[2])
+  );
+
+  imd_exit_harness #(
+      .Cfg (CfgDefault),
+      .Seed(32'h0e1e_0e1e),
+      .Name("exit_build")
+  ) u_exit_build (
+      .clk   (clk),
+      .done  (done[3]),
+      .failed(failed[3])
+  );
+
+  imd_exit_harness #(
+      .Cfg (CfgOdd),
+      .Seed(32'h0e1e_0007),
+      .Name("exit_7sm")
+  ) u_exit_odd (
+      .clk   (clk),
+      .done  (done[4]),
+      .failed(failed[4])
   );
 
   // Finish when every harness is done; a hang fails
