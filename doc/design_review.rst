@@ -104,8 +104,9 @@ built yet says so.
        with poison and is logged. Parked waits have their own watchdog
        limit.
      - ``make model``: message model, poison wake rule, and pipeline model,
-       barrier mix. Top level not yet covered (transaction barriers and
-       watchdog not built)
+       barrier mix. ``make test-ctrl`` (watchdog, parked waits under their
+       own limit). Top level not yet covered (transaction barriers not
+       built)
    * - 8
      - A multicast copy goes to ranks 4 and 5, and rank 5 exits with half
        a packet landed. The remaining flits fail one by one, and the
@@ -187,8 +188,9 @@ built yet says so.
      - Medium
      - One release beat carries a mask of every warp it releases, and
        barrier wakes do the same.
-     - Not yet covered (cluster barrier and transaction barriers not
-       built)
+     - ``make test-cbar`` (every member released 2 cycles after the last
+       arrival, at 2, 7 and 16 SMs). The release beat with its warp mask
+       is not yet covered (the scope unit is not built)
    * - 17
      - With the FP add split over stages, an integer ``exch`` or ``cas``
        right behind an FP add on the same word forwards an unfinished
@@ -248,7 +250,7 @@ built yet says so.
        source has anything outstanding toward it and its ingress queues
        are empty, and the held requests then fail with the exited status.
      - ``make model``: message model, exit rule. Top level not yet covered
-       (exit not built)
+       (the source hold needs the scope and bulk units)
    * - 22
      - The deficit is charged only on contended bank cycles. A remote
        flit needs 8 banks while local traffic wants all 32, so contention

@@ -840,6 +840,26 @@ A write to ``LAUNCH`` or ``ERR_STATUS`` acts whatever the strobes.
      - RO
      - 0
      - Corrected ECC errors
+   * - 0x050
+     - ``WDOG_LIMIT``
+     - RW
+     - 64
+     - Watchdog limit for trackers, copies, fences and exits
+   * - 0x054
+     - ``WDOG_WAIT_LIMIT``
+     - RW
+     - 0
+     - Watchdog limit for parked barrier waits
+   * - 0x058
+     - ``WDOG_EXPIRED``
+     - RO
+     - 0
+     - SMs with a tracker, copy, fence or exit past its limit
+   * - 0x05C
+     - ``WDOG_WAIT_EXPIRED``
+     - RO
+     - 0
+     - SMs with a parked wait past its limit
    * - 0x100 + 16\ *s*
      - ``BLOCK_CFG(s)``
      - RW
@@ -862,8 +882,7 @@ A write to ``LAUNCH`` or ``ERR_STATUS`` acts whatever the strobes.
      - Live state of SM *s*
 
 The per-SM registers exist for *s* below ``CLUSTER_SMS``. Every other
-address is unmapped, including 0x050 to 0x05C, which are kept for the
-watchdog.
+address is unmapped.
 
 Register fields
 ---------------
@@ -959,6 +978,20 @@ Register fields
    * - ``CE_COUNT``
      - 15:0
      - Corrected ECC errors since the log was last cleared, saturating
+   * - ``WDOG_LIMIT``
+     - 15:0
+     - Limit *L* in units of 1024 cycles. 0 stops the watch
+   * - ``WDOG_WAIT_LIMIT``
+     - 15:0
+     - Limit for parked waits in units of 1024 cycles. 0 stops the watch
+   * - ``WDOG_EXPIRED``
+     - 15:0
+     - Bit *s* is set while SM *s* has a logged tracker, copy, fence or
+       exit still outstanding
+   * - ``WDOG_WAIT_EXPIRED``
+     - 15:0
+     - Bit *s* is set while SM *s* has a logged parked wait still
+       outstanding
    * - ``BLOCK_CFG(s)``
      - 7:0
      - Cluster id
@@ -987,6 +1020,16 @@ Register fields
    * -
      - 1
      - Sweep done
+   * -
+     - 2
+     - Cluster-barrier phase of the block, 0 after launch
+   * -
+     - 3
+     - The block has arrived at the cluster barrier and waits for the
+       other members
+   * -
+     - 4
+     - An exit is in progress (requested and not yet acknowledged)
    * -
      - 15:8
      - Cluster id loaded by the last launch
@@ -1026,9 +1069,11 @@ ranks must differ and be below the size, and the size must equal the
 number of members. The fabric does not check this.
 
 A block leaves the live state only by reset or through the block-exit
-port (see `Block exit`_). An exit clears only the live bit, and
-``BLOCK_STATE`` keeps showing the cluster id and rank of the block that
-exited. Only a live SM counts for the refusal rules above.
+port (see `Block exit`_). An exit clears the live bit, the barrier phase
+and the barrier arrival, and ``BLOCK_STATE`` keeps showing the cluster id
+and rank of the block that exited. Only a live SM counts for the refusal
+rules above, so a new cluster can be launched onto an SM as soon as its
+exit is acknowledged.
 
 Error log
 ---------
@@ -1038,8 +1083,7 @@ The first error is held in full in ``ERR_INFO`` and ``ERR_OFFSET``, and
 which sets the overflow bit. An uncorrectable ECC error replaces a held
 corrected-error record, and the replaced record is counted. A held
 record of any other kind stays until the log is cleared. Every corrected
-error increments ``CE_COUNT``, whether it is held or counted, within the
-limit given below for errors that meet in one cycle.
+error increments ``CE_COUNT``, whether it is held or counted.
 
 .. list-table::
    :header-rows: 1
@@ -1077,10 +1121,11 @@ limit given below for errors that meet in one cycle.
      - 0
      - Cluster id
    * - 6
-     - Watchdog (not built in this release)
-     - Watching SM
-     - Watching SM
-     - 0
+     - Watchdog
+     - SM that owns the item
+     - SM that owns the item
+     - Item class in bits 10:8 (0 tracker, 1 copy, 2 fence, 3 exit,
+       4 parked wait) and its index in bits 6:0 (tracker, copy or warp)
    * - 7
      - Posted-write error
      - Issuing SM
@@ -1111,14 +1156,15 @@ order and counts the others in that report:
 
 Among the words of one read, the lowest-numbered bank comes first. Each
 faulty word counts as one error, and so does each refused flit or local
-request. ``ERR_COUNT`` counts the unreported errors like any error after
-the first, up to 15 per report. ``CE_COUNT`` counts them only when the
-reported error is a corrected one, so ``CE_COUNT`` is exact only while
-at most one error occurs per node and cycle.
+request. A report names how many errors it counts besides its own and how
+many of those are corrected ECC errors. ``ERR_COUNT`` counts the
+unreported errors like any error after the first, and ``CE_COUNT`` counts
+every corrected one among them, so both counts are exact when several
+errors of one node meet in one cycle.
 
 The log takes the reports of one cycle one at a time in this order: by
-SM, lowest first, within one SM the target before the request agent, and
-a launch refusal last. Each report is held or counted by the rules
+SM, lowest first, within one SM the target before the request agent,
+then the watchdog, and a launch refusal last. Each report is held or counted by the rules
 above, so an uncorrectable error also beats a corrected one of the same
 cycle. A node report appears in the registers 3 cycles after the node
 raises it, which means that an access whose setup phase comes 3 or more
@@ -1393,7 +1439,7 @@ requirement, never adjusted to a result.
      - each SM delivers at least 90% of 32 B per cycle
    * - ``cbar``, all 16 SMs arriving in the same cycle with no writes
        pending, from arrive accepted to release beat valid
-     - at most 20 cycles (not built in this release)
+     - at most 20 cycles
    * - Remote share under saturating local traffic, 1,000-cycle windows
      - at least the configured share of bank cycles
 
@@ -1519,9 +1565,6 @@ cluster release completes only once the store is acknowledged.
 Cluster barrier
 ---------------
 
-*Not built in this release.* ``cbar.arrive.release`` and
-``cbar.wait.acquire`` return one beat with ``StUnsupported``.
-
 ``cbar.arrive.release`` first performs a cluster-scope release. It then
 counts the warp's arrival, and completes with one beat like a release.
 When the block's arrivals reach the warp count loaded at launch, the node
@@ -1534,6 +1577,19 @@ phase bit differs from *p*, at once if that has already happened, and
 then acts as a cluster-scope acquire. The phase bit is 0 after launch.
 All warps of a node released at once complete with one beat whose
 ``warp_mask`` names them.
+
+The cluster barrier keeps one arrival per SM and one phase per cluster.
+Its members are the live SMs that share a cluster id, so clusters of 1,
+2, 4, 8 and 16 SMs on any physical SMs run their barriers side by side
+without meeting. The arrivals are combined in a tree of fan-in four with
+a register at each level. Every member of a cluster is released in the
+same cycle, 2 cycles after the cycle in which the last member's arrival
+reaches the barrier, whatever the cluster's size. ``BLOCK_STATE`` shows
+each block's phase and whether its arrival is waiting.
+
+A member that exits while the others wait leaves the barrier with its
+arrival, and the remaining members are released once they have all
+arrived. A launch starts every member at phase 0 with no arrival.
 
 Transaction barriers
 --------------------
@@ -1656,12 +1712,9 @@ its ``status`` is the first failing status among the acknowledgments, or
 Block exit
 ----------
 
-*Not built in this release.* ``exit_ack_o`` never rises and
-``exit_status_o`` reads ``StOk``. Do not wait for it in a test.
-
 The SM raises ``exit_req_i`` after the block's last instruction has been
-accepted, and issues nothing more for that block. The exit proceeds in
-this order.
+accepted, and issues nothing more for that block on either port. The
+exit proceeds in this order.
 
 #. The node waits until its own trackers, bulk copies and fences are
    empty and every acknowledgment count is zero.
@@ -1670,29 +1723,57 @@ this order.
    first packet has been sent, and a multicast copy is held whole.
 #. Requests already sent and copies already begun are served.
 #. When no source has anything outstanding toward this SM and its
-   target's ingress queues are empty, the target becomes exited, the
-   block leaves the live state and ``exit_ack_o`` rises.
-#. The held requests and copies are released and fail with
-   ``StExited``.
+   target is idle, the target becomes exited, the block leaves the live
+   state and ``exit_ack_o`` rises, all in the same cycle.
+#. The hold ends in that cycle, so the held requests and copies go on
+   and fail with ``StExited``.
 
 Exiting as soon as the target's ingress queues are empty would not be
 enough, because a request can still be in the request network. With
 these steps a peer's access either completes before the exit or fails
 after it, and a multicast copy reaches the exiting SM whole or fails
-there whole, with one acknowledgment either way.
+there whole, with one acknowledgment either way. The hold stands for at
+least 2 cycles before the sources are checked, so a request sent in the
+cycle the hold begins is still waited for.
 
 ``exit_status_o`` is ``StOk``, or the status of the first posted error
-not yet reported by a release.
+not yet reported by a release. It is valid while ``exit_ack_o`` is high.
+``exit_ack_o`` falls in the cycle after ``exit_req_i`` falls.
+
+Several SMs may exit at once, each on its own. An SM that requests exit
+while it is not live passes through the same steps and is acknowledged.
+``BLOCK_STATE`` bit 4 is set from the request to the acknowledge. Once
+the acknowledge has risen the SM can be launched again, and the new block
+starts with empty counts and phase 0.
+
+A reset ends every exit in progress, drops ``exit_ack_o`` and ends every
+hold. An exit request that is still high after the reset is served as a
+new request, which completes once the node has swept its memory.
 
 Watchdog
 --------
 
-*Not built in this release.* Nothing is watched and kind 6 never occurs.
+The watchdog watches every tracker, bulk copy, fence and exit of every
+SM, and separately every parked barrier wait (``txbar.wait`` and
+``cbar.wait.acquire``). An item that stays outstanding past its limit is
+logged once with kind 6 and is not aborted. ``ERR_OFFSET`` names the
+item. The item is logged again only if it ends and starts anew. Parked
+waits have their own limit, ``WDOG_WAIT_LIMIT``, which is 0 (off) after
+reset because software may wait long on purpose.
 
-The watchdog logs a tracker, copy, fence or exit that stays outstanding
-past its limit with kind 6, and does not abort it. Parked barrier waits
-have their own limit, off by default, because software may wait long on
-purpose. Its registers will take offsets 0x050 to 0x05C.
+With a limit of *L* = 1024 x ``WDOG_LIMIT`` cycles, an item is logged
+between *L* and 1.5 *L* cycles after it started, and the log shows it
+at most 4 cycles later. The same holds for parked waits with
+``WDOG_WAIT_LIMIT``. The bound holds for items that start at least 512 x
+the limit field cycles after the limit was last written, and an item
+that is outstanding while the limit is 0 counts from the write that sets
+a new limit. ``WDOG_EXPIRED`` and ``WDOG_WAIT_EXPIRED`` show the SMs
+that have logged items still outstanding.
+
+Items that reach their limit in the same 512-cycle period are logged SM
+by SM, lowest first, and within one SM trackers, copies, the fence, the
+exit and then parked waits, each by index. The log counts every one of
+them.
 
 Flits
 =====

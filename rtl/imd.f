@@ -29,6 +29,9 @@ rtl/imd_target_warp.sv
 rtl/imd_target_lrsp.sv
 rtl/imd_target_rsp.sv
 rtl/imd_target.sv
+rtl/imd_watchdog.sv
+rtl/imd_cbar.sv
+rtl/imd_exit.sv
 rtl/imd_ctrl_errlog.sv
 rtl/imd_ctrl.sv
 rtl/imd_node.sv

@@ -34,10 +34,15 @@ module imd_node
   input  logic                   l1_drain_ack_i,
   output logic                   l1_inv_req_o,
   input  logic                   l1_inv_ack_i,
-  // Block exit
-  input  logic                   exit_req_i,
-  output logic                   exit_ack_o,
+  // Block exit, cluster barrier and watchdog
   output status_e                exit_status_o,
+  input  logic [     MaxSms-1:0] hold_dest_i,
+  output logic [     MaxSms-1:0] busy_dest_o,
+  output logic                   quiet_o,
+  output logic                   target_idle_o,
+  output logic                   cbar_arrive_o,
+  input  logic                   cbar_release_i,
+  output watch_t                 watch_o,
   // Request network, out of this node
   output logic                   req_out_valid_o,
   output logic                   req_out_channel_o,
@@ -254,9 +259,15 @@ module imd_node
   assign l1_drain_req_o = 1'b0;
   assign l1_inv_req_o = 1'b0;
 
-  // Block exit is not built; the request is never acknowledged
-  assign exit_ack_o = 1'b0;
+  // Stand-ins for exit, barrier and watchdog until the scope and bulk units are built. The
+  // request agent alone decides quiet, and while it has anything in flight it counts as busy
+  // toward every SM, so an exit never needs the hold. No arrival is sent and nothing is watched.
   assign exit_status_o = StOk;
+  assign quiet_o = agent_idle;
+  assign busy_dest_o = {MaxSms{!agent_idle}};
+  assign target_idle_o = target_idle;
+  assign cbar_arrive_o = 1'b0;
+  assign watch_o = '0;
 
 `ifndef SYNTHESIS
   ordered_send_has_credit_a :

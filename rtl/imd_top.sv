@@ -83,6 +83,21 @@ module imd_top
   logic        [Sms-1:0]       init_done;
   err_report_t [Sms-1:0][1:0]  err;
 
+  // Exit, cluster barrier and watchdog
+  logic        [MaxSms-1:0]            hold_dest;
+  logic        [   Sms-1:0][MaxSms-1:0] busy_dest;
+  logic        [   Sms-1:0]            quiet;
+  logic        [   Sms-1:0]            target_idle;
+  logic        [   Sms-1:0]            node_live;
+  logic        [   Sms-1:0]            node_exit;
+  logic        [   Sms-1:0]            exit_busy;
+  logic        [   Sms-1:0]            exit_start;
+  logic        [   Sms-1:0]            cbar_arrive;
+  logic        [   Sms-1:0]            cbar_release;
+  logic        [   Sms-1:0]            cbar_phase;
+  logic        [   Sms-1:0]            cbar_arrived;
+  watch_t      [   Sms-1:0]            watch;
+
   // Release reset synchronously
   imd_reset_sync u_reset_sync (
     .clk(clk),
@@ -120,9 +135,14 @@ module imd_top
       .l1_drain_ack_i(l1_drain_ack_i[sm]),
       .l1_inv_req_o(l1_inv_req_o[sm]),
       .l1_inv_ack_i(l1_inv_ack_i[sm]),
-      .exit_req_i(exit_req_i[sm]),
-      .exit_ack_o(exit_ack_o[sm]),
       .exit_status_o(exit_status_o[sm]),
+      .hold_dest_i(hold_dest),
+      .busy_dest_o(busy_dest[sm]),
+      .quiet_o(quiet[sm]),
+      .target_idle_o(target_idle[sm]),
+      .cbar_arrive_o(cbar_arrive[sm]),
+      .cbar_release_i(cbar_release[sm]),
+      .watch_o(watch[sm]),
       .req_out_valid_o(req_in_valid[sm]),
       .req_out_channel_o(req_in_channel[sm]),
       .req_out_dest_o(req_in_dest[sm]),
@@ -213,7 +233,47 @@ module imd_top
     .ecc_inject_taken_i(ecc_inject_taken),
     .init_done_i(init_done),
     .err_i(err),
-    .node_exit_i('0)
+    .node_exit_i(node_exit),
+    .exit_busy_i(exit_busy),
+    .exit_start_i(exit_start),
+    .cbar_phase_i(cbar_phase),
+    .cbar_arrived_i(cbar_arrived),
+    .watch_i(watch)
+  );
+
+  for (genvar sm = 0; sm < Sms; sm++) begin : g_live
+    assign node_live[sm] = node_cfg[sm].live;
+  end
+
+  // Block exit and teardown
+  imd_exit #(
+    .Cfg(Cfg)
+  ) u_exit (
+    .clk(clk),
+    .rst_n(rst_n_sync),
+    .exit_req_i(exit_req_i),
+    .exit_ack_o(exit_ack_o),
+    .live_i(node_live),
+    .quiet_i(quiet),
+    .target_idle_i(target_idle),
+    .busy_dest_i(busy_dest),
+    .hold_dest_o(hold_dest),
+    .node_exit_o(node_exit),
+    .busy_o(exit_busy),
+    .start_o(exit_start)
+  );
+
+  // Cluster barrier
+  imd_cbar #(
+    .Cfg(Cfg)
+  ) u_cbar (
+    .clk(clk),
+    .rst_n(rst_n_sync),
+    .node_cfg_i(node_cfg),
+    .arrive_i(cbar_arrive),
+    .release_o(cbar_release),
+    .phase_o(cbar_phase),
+    .arrived_o(cbar_arrived)
   );
 
 endmodule

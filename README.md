@@ -19,7 +19,8 @@ Imst-DSM is a distributed shared-memory fabric for a GPU processing cluster of u
          | ordered + bulk channels |     | one channel             |
          '-------------------------'     '-------------------------'
 
-         imd_ctrl: APB4 registers, cluster maps, launch, error log, interrupt
+         imd_ctrl: APB4 registers, cluster maps, launch, error log, watchdog, interrupt
+         imd_cbar: cluster barrier        imd_exit: block exit and teardown
 ```
 
 ## Features
@@ -32,14 +33,17 @@ Built and tested in this release:
 - The request network with ordered and bulk channels and the response network, both credit-based crossbars with an age-based separable allocator and an output speedup of two.
 - Per-bank arbitration with partial grants, conflict replay, pair grants for 64-bit values and a work-conserving remote share of all bank cycles.
 - SECDED per 32-bit word with correction, scrubbing, poison and one-shot error injection.
-- Cluster maps, launch with refusals, cluster isolation, the error log and the interrupt over APB4.
+- Cluster maps, launch with refusals, cluster isolation, the error log with exact counts and the interrupt over APB4.
+- The cluster barrier's combining tree for clusters of 1 to 16 SMs side by side, releasing every member 2 cycles after the last arrival.
+- Block exit and teardown: the wait for a quiet node, the hold of new requests toward the exiting SM, the drain of requests already sent, and relaunch.
+- The watchdog over trackers, copies, fences, exits and parked waits, with its own limit for waits.
 - The target's half of bulk copies: bulk-channel writes and one in-order acknowledgment per copy.
 
 Not built yet (the ports are present at their final width; see the known issues):
 
 - Fences and the scope unit with its L1 drain and invalidate handshakes.
-- The transaction-barrier engine, the bulk engine, the multicast replicator and the hardware cluster barrier.
-- Block exit and the watchdog.
+- The transaction-barrier engine, the bulk engine and the multicast replicator.
+- The node's side of the cluster barrier (warp arrivals and parked waits) and the node signals that block exit and the watchdog read.
 
 ## Configuration
 
@@ -97,7 +101,8 @@ Figures from the runs named in the last column. The top-level figures are measur
 | Remote share in the target alone, lowest window, 32 banks, share 4/16 | 25% of bank cycles | 25.0% | `make test-target` |
 | Router alone, 16 ports, 2 channels, uniform destinations in four-flit bursts | 0.75 flit per cycle per input | 0.780 | `make test-router` |
 | Router alone, 16 ports, permutation | 0.90 | 1.000 | `make test-router` |
-| `cbar` with 16 SMs arriving together | 20 cycles | not built | none |
+| `cbar` with 16 SMs arriving together, arrive accepted to release beat | 20 cycles | not measured (the scope unit is not built) | none |
+| Cluster barrier alone, last arrival to release of every member, 16 SMs | part of the 12-cycle budget | 2 cycles | `make test-cbar` |
 | Message protocol model, 3 SMs and 2 addresses | no error | 569,179 states, no error | `make model` |
 | Atomic pipeline model | no error | 1,115,287 states, no error | `make model` |
 
@@ -112,10 +117,11 @@ Each line is a failing test, a missed target or a feature not yet built. Failing
 - Not built: the scope unit (fences at block, cluster and device scope, acknowledgment counting, the L1 drain and invalidate handshakes). Fence instructions complete with `StUnsupported` and the L1 requests are never raised.
 - Not built: the transaction-barrier engine. `txbar.wait` completes with `StUnsupported`, barrier-update flits are answered with `StUnsupported`, and a store with `txbar_en` writes its data and is acknowledged with `StUnsupported`.
 - Not built: the bulk engine and the multicast replicator. Bulk instructions complete with `StUnsupported`. The target's half (bulk-channel writes and the in-order per-copy acknowledgment) is built and tested in `make test-target`.
-- Not built: the hardware cluster barrier. `cbar` instructions complete with `StUnsupported`, and the 20-cycle target is not measured.
-- Not built: block exit and the watchdog. The exit request is never acknowledged, and the watchdog registers are unmapped.
+- Not built: the node's side of the cluster barrier. `cbar` instructions complete with `StUnsupported`, no node sends an arrival, and the 20-cycle target is not measured at the ports.
+- Block exit runs on stand-in node signals until the scope and bulk units are built. A node counts as quiet when its request agent is idle, and while the agent has anything in flight it counts as busy toward every SM. An exit is therefore correct but can wait for unrelated traffic of other SMs to pause, and the source hold is not yet applied.
+- The watchdog sees only exits until the nodes report their trackers, copies, fences and parked waits.
 - Not built: `make synth`, `make pnr` and the `syn/` folder. No timing at 533 MHz has been measured. Gate-level estimates made while designing put the router's allocation stage at 51 two-input gate levels and the SECDED correction plus floating-point alignment at about 1.5 ns, both of which need checking in the flow.
 - Not built: the `coverage` and `formal` CI targets, which follow once every unit runs at the top level.
 - Mutants: the shares of the router, the arithmetic, the control unit, the target agent and the request agent are drawn (14 rows). The units not built yet get theirs when their tests first pass. Two rows are waived as equivalent, with the reason in the table. Three survivors are listed in `dv/known_failures.txt` and still need a test or an equivalence proof. M07 breaks the reset of the injected-write report, which only the scope unit will read. M09 swaps the order of the two symmetric staging buffers after reset. M14 changes the default of the bulk queue's push entry. M10, M11 and M12 had no clean run before this release, so `make mutants` gives their outcome.
-- `CE_COUNT` is exact only when each node reports at most one error per cycle, because a target reports further errors of a cycle by count, without their kind.
+- `ERR_COUNT` and `CE_COUNT` are exact in the log, but the target does not yet name the corrected errors among the further errors of a cycle and saturates their count at 15, so at the top level `CE_COUNT` misses corrected errors behind another report of the same target and cycle, and both counts miss errors past 16 in one target cycle.
 - The request router's output buffers hold 28 flits per output, about 163 kbit of flops at 16 ports, which the 75% burst target needed. A RAM cannot replace them because two flits can land in one cycle.
