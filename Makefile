@@ -45,6 +45,7 @@ include dv/router/router.mk
 include dv/target/target.mk
 include dv/alu/alu.mk
 include dv/ctrl/ctrl.mk
+include dv/cbar/cbar.mk
 include dv/top.mk
 include model/model.mk
 include dv/mutants/mutants.mk
@@ -79,7 +80,7 @@ elab-%:
 
 test: test-units test-top
 
-test-units: test-router test-target test-alu test-ctrl
+test-units: test-router test-target test-alu test-ctrl test-cbar
 
 # Run the CI stages, keeping on past a failure, and print the time of each. Lint and
 # elaboration run beside the tests and mutants because their long jobs are single-threaded. Half the jobs

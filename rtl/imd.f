@@ -39,6 +39,9 @@ rtl/imd_target.sv
 rtl/imd_lmem_mux.sv
 rtl/imd_bulk_send.sv
 rtl/imd_bulk.sv
+rtl/imd_watchdog.sv
+rtl/imd_cbar.sv
+rtl/imd_exit.sv
 rtl/imd_ctrl_errlog.sv
 rtl/imd_ctrl.sv
 rtl/imd_node.sv

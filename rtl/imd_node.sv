@@ -34,10 +34,15 @@ module imd_node
   input  logic                   l1_drain_ack_i,
   output logic                   l1_inv_req_o,
   input  logic                   l1_inv_ack_i,
-  // Block exit
-  input  logic                   exit_req_i,
-  output logic                   exit_ack_o,
+  // Block exit, cluster barrier and watchdog
   output status_e                exit_status_o,
+  input  logic [     MaxSms-1:0] hold_dest_i,
+  output logic [     MaxSms-1:0] busy_dest_o,
+  output logic                   quiet_o,
+  output logic                   target_idle_o,
+  output logic                   cbar_arrive_o,
+  input  logic                   cbar_release_i,
+  output watch_t                 watch_o,
   // Request network, out of this node
   output logic                   req_out_valid_o,
   output logic                   req_out_channel_o,
@@ -64,15 +69,7 @@ module imd_node
   input  ecc_inject_t            ecc_inject_i,
   output logic                   ecc_inject_taken_o,
   output logic                   init_done_o,
-  output err_report_t [     1:0] err_o,
-  // Exit, cluster barrier and watchdog
-  input  logic        [MaxSms-1:0] hold_dest_i,
-  output logic        [MaxSms-1:0] busy_dest_o,
-  output logic                   quiet_o,
-  output logic                   target_idle_o,
-  output logic                   cbar_arrive_o,
-  input  logic                   cbar_release_i,
-  output watch_t                 watch_o
+  output err_report_t [     1:0] err_o
 );
 
   // Request agent to network and local queue
@@ -537,8 +534,6 @@ module imd_node
     watch_o.wait_start    = cbar_wait_start | wait_start;
   end
 
-  // Block exit is not built; the request is never acknowledged
-  assign exit_ack_o = 1'b0;
 
 `ifndef SYNTHESIS
   localparam logic [MaxSms-1:0] ClusterMask = MaxSms'((2 ** Sms) - 1);

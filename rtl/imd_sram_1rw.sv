@@ -13,6 +13,7 @@ module imd_sram_1rw #(
   output logic [Width-1:0] rdata_o
 );
 
+`ifdef IMD_ASAP7_MACROS
   localparam int unsigned MacroDepth = 2048;
   localparam int unsigned MacroWidth = 39;
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
@@ -20,7 +21,6 @@ module imd_sram_1rw #(
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
 
-`ifdef IMD_ASAP7_MACROS
   logic [MacroAddrW-1:0]                                    macro_addr;
   logic [      RowW-1:0]                                    row;
   logic [      RowW-1:0]                                    read_row_q;
