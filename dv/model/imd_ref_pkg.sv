@@ -100,10 +100,9 @@ package imd_ref_pkg;
   // First posted error of each SM not yet reported by a release
   status_e posted_status[MaxSms];
 
-  // Units modelled as built. Each stays clear until its unit lands, because until then the
-  // specification answers its instructions with StUnsupported.
-  bit txbar_built;
-  bit bulk_built;
+  // Units modelled as built; a test may clear one to model a build without it
+  bit txbar_built = 1'b1;
+  bit bulk_built = 1'b1;
 
   // Barrier waits per SM and warp: parked, or released with the status of their completion
   typedef struct packed {

@@ -538,7 +538,7 @@ task automatic test_errors();
     clear_error_log();
   end
 
-  // Stores counted into a transaction barrier, which is not built
+  // Stores counted into a transaction barrier and barrier updates
   tb_note("barrier-counted stores and barrier updates");
   in = new_instr(0, OpStore, 2);
   in.data = random_beats();
@@ -572,6 +572,8 @@ task automatic test_errors();
   // Synchronization instructions, each completing with one beat
   tb_note("synchronization instructions");
   for (int op = OpTxbarWait; op <= OpCbarWait; op++) begin
+    // Barrier waits and copies have tests of their own with barriers and data set up for them
+    if (op inside {OpTxbarWait, OpBulk}) continue;
     for (int scope = 0; scope < 3; scope++) begin
       in = new_instr(0, op_e'(op), 0);
       in.scope = scope_e'(scope);
@@ -584,7 +586,7 @@ task automatic test_errors();
     end
   end
   wait_idle(1000, 50);
-  check_error_log("after instructions not built");
+  check_error_log("after synchronization instructions");
   check_all_memory();
 endtask
 
