@@ -320,7 +320,7 @@ Instruction summary
      - 1 for sizes 0 to 2, 2 for 8 bytes, 4 for 16 bytes
      - none
      - posted
-     - built (the barrier count with ``txbar_en`` is not)
+     - built
    * - ``dsm.atom``
      - 0x2
      - 1, 2 or 4 (see `Atomics`_)
@@ -332,25 +332,25 @@ Instruction summary
      - none
      - none
      - posted
-     - not built
+     - built
    * - ``txbar.arrive``
      - 0x4
      - none
      - none
      - posted
-     - not built
+     - built
    * - ``txbar.wait``
      - 0x5
      - none
      - 1
      - wake, with warp mask
-     - not built
+     - built
    * - ``dsm.bulk``
      - 0x6
      - none
      - 1
      - every destination acknowledged
-     - not built
+     - built
    * - ``fence.rel``
      - 0x7
      - none
@@ -1583,12 +1583,6 @@ scope never raise either request.
 Cluster barrier
 ---------------
 
-<<<<<<< HEAD
-The node's half of the barrier is built. The combining tree across the
-nodes (``imd_cbar``) is not built in this release. In its place the top
-level flips the phase of every live member of a cluster in the cycle
-after the last member's arrival.
-
 ``cbar.arrive.release`` first performs a cluster-scope release and
 completes with one beat like a release, with ``op`` ``OpCbarArrive``. The
 node counts the arrival when that beat leaves, and when the block's
@@ -1596,14 +1590,6 @@ arrivals reach the warp count loaded at launch, the node sends one
 arrival to the cluster barrier and starts counting again from zero. When
 every member of the cluster has arrived, the cluster's phase flips and
 every member is released. Each warp must arrive once per phase.
-=======
-``cbar.arrive.release`` first performs a cluster-scope release. It then
-counts the warp's arrival, and completes with one beat like a release.
-When the block's arrivals reach the warp count loaded at launch, the node
-sends one arrival to the cluster barrier. When every member of the
-cluster has arrived, the cluster's phase flips and every member is
-released. Each warp must arrive once per phase.
->>>>>>> cbar
 
 ``cbar.wait.acquire`` with ``phase`` *p* completes once the node's copy
 of the cluster's phase bit differs from *p*, at once if that has already
@@ -1762,8 +1748,7 @@ When the last flit of a copy retires, the target sends one bulk
 acknowledgment for that source and copy, so every flit of the copy from
 that source has written all its words by then. The acknowledgment
 carries ``StOk`` or the first failing status of any flit of the copy at
-that target (``StExited``, ``StRange``, or ``StUnsupported`` for a flit
-with ``txbar_en`` while the barrier engine is not built). The copy
+that target (``StExited`` or ``StRange``). The copy
 completes with one beat (``op`` ``OpBulk``, ``last`` set, and
 ``lane_status`` equal to ``status`` in every lane) when every destination
 has acknowledged it. Its ``status`` is the status of a failed check, or

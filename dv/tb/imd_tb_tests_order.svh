@@ -143,7 +143,7 @@ function automatic int order_lpush(int unsigned sm, lmem_req_t req);
 endfunction
 
 // Posted failure of a store or barrier update, as the release will report it
-function automatic status_e posted_status(int unsigned sm, instr_t in, output bit either);
+function automatic status_e order_posted_status(int unsigned sm, instr_t in, output bit either);
   either = 1'b0;
   if (in.op == OpStore) begin
     bit exited = 1'b0;
@@ -173,7 +173,7 @@ endfunction
 
 function automatic void note_posted(int unsigned sm, instr_t in);
   bit either;
-  status_e status = posted_status(sm, in, either);
+  status_e status = order_posted_status(sm, in, either);
   if (order_posted[sm] != StOk) return;
   if (status != StOk) order_posted[sm] = status;
   else if (either) order_posted_either[sm] = 1'b1;
@@ -1113,7 +1113,7 @@ function automatic int unsigned pick_member(int unsigned members[$], int unsigne
   return members[index%members.size()];
 endfunction
 
-function automatic int unsigned rank_of(int unsigned sm);
+function automatic int unsigned order_rank_of(int unsigned sm);
   return node[sm].rank;
 endfunction
 
@@ -1139,10 +1139,10 @@ task automatic test_fence_epoch();
     ref_share_word(target, x / 4);
     flood_start(target, 400);
     repeat (30) @(posedge clk);
-    store_index = order_push(writer, word_access(OpStore, 1, rank_of(target), x, value));
+    store_index = order_push(writer, word_access(OpStore, 1, order_rank_of(target), x, value));
     block_index = order_push(writer, fence_instr(OpFenceRel, 1, ScopeBlock));
     cluster_index = order_push(writer, fence_instr(OpFenceRel, 1, ScopeCluster));
-    flag_index = order_push(writer, word_access(OpStore, 1, rank_of(flag_sm), flag, value | 1));
+    flag_index = order_push(writer, word_access(OpStore, 1, order_rank_of(flag_sm), flag, value | 1));
     order_wait(writer, cluster_index, 5000, "cluster release");
 
     // Read the data at its home as soon as the release is seen, while the flood still runs
@@ -1212,7 +1212,7 @@ task automatic test_fence_local_cbar();
       wait_index[members[m]] = order_push(members[m], fence_instr(OpCbarWait, 1, ScopeCluster,
                                                                   phase));
     end
-    load_index = order_push(reader, word_access(OpLoad, 1, rank_of(writer), x));
+    load_index = order_push(reader, word_access(OpLoad, 1, order_rank_of(writer), x));
     foreach (members[m]) order_wait(members[m], wait_index[members[m]], 5000, "cbar.wait");
     order_wait(reader, load_index, 5000, "peer load");
     foreach (members[m]) begin
@@ -1267,7 +1267,7 @@ task automatic test_fence_bulk();
     end
     void'(order_lpush(source_sm, fill));
     copy.addr = AddrW'(destination);
-    copy.rank_mask = MaxSms'(1) << rank_of(target);
+    copy.rank_mask = MaxSms'(1) << order_rank_of(target);
     copy.source_offset = OffsetW'(source);
     copy.bytes = 128;
     check.set_initial(observer, flag / 4, mem[observer][flag/4]);
@@ -1279,7 +1279,7 @@ task automatic test_fence_bulk();
     repeat (30) @(posedge clk);
     copy_index = order_push(source_sm, copy, 1'b1);
     release_index = order_push(source_sm, fence_instr(OpFenceRel, 2, ScopeCluster));
-    flag_index = order_push(source_sm, word_access(OpStore, 2, rank_of(observer), flag, 1));
+    flag_index = order_push(source_sm, word_access(OpStore, 2, order_rank_of(observer), flag, 1));
     order_wait(source_sm, release_index, 5000, "release after the copy");
 
     // The copy is complete at its destination once the release is seen
@@ -1295,9 +1295,9 @@ task automatic test_fence_bulk();
     end
 
     // The flag holder acquires and loads the copy
-    poll_index = order_push(observer, word_access(OpLoad, 3, rank_of(observer), flag));
+    poll_index = order_push(observer, word_access(OpLoad, 3, order_rank_of(observer), flag));
     acquire_index = order_push(observer, fence_instr(OpFenceAcq, 3, ScopeCluster));
-    load_index = order_push(observer, word_access(OpLoad, 3, rank_of(target), destination));
+    load_index = order_push(observer, word_access(OpLoad, 3, order_rank_of(target), destination));
     order_wait(observer, load_index, 5000, "load of the copy");
     for (int i = 0; i < 32; i++) begin
       void'(check.bulk_write($sformatf("copy word %0d", i), source_sm, target, destination / 4 + i,
@@ -1512,7 +1512,7 @@ task automatic test_fence_reset();
   flood_start(target, 300);
   repeat (20) @(posedge clk);
   for (int i = 0; i < 4; i++) begin
-    void'(order_push(writer, word_access(OpStore, 1, rank_of(target), litmus_offset(), i)));
+    void'(order_push(writer, word_access(OpStore, 1, order_rank_of(target), litmus_offset(), i)));
   end
   void'(order_push(writer, fence_instr(OpFenceRel, 1, ScopeCluster)));
   repeat ($urandom_range(60, 20)) @(posedge clk);
@@ -1731,7 +1731,7 @@ task automatic test_cbar_pending();
       x[i] = litmus_offset();
       check.set_initial(target, x[i] / 4, mem[target][x[i]/4]);
       ref_share_word(target, x[i] / 4);
-      store_index[i] = order_push(writer, word_access(OpStore, 1, rank_of(target), x[i],
+      store_index[i] = order_push(writer, word_access(OpStore, 1, order_rank_of(target), x[i],
                                                       32'h4400_0000 | (round << 8) | i));
     end
     foreach (members[m]) begin
@@ -1995,7 +1995,7 @@ task automatic test_exit_mcast();
     wait_idle(2000, 10);
     order_sync();
     copy.addr = AddrW'(destination);
-    copy.rank_mask = (MaxSms'(1) << 1) | (Cfg.mcast ? (MaxSms'(1) << rank_of(other)) : '0);
+    copy.rank_mask = (MaxSms'(1) << 1) | (Cfg.mcast ? (MaxSms'(1) << order_rank_of(other)) : '0);
     copy.source_offset = OffsetW'(source);
     copy.bytes = bytes;
     if (delay < 0) begin
@@ -2020,7 +2020,7 @@ task automatic test_exit_mcast();
 
     // Every destination that took the copy holds all of it; the exited one holds all or none
     for (int i = 0; i < int'(bytes / 4); i++) begin
-      if (other != leaver && copy.rank_mask[rank_of(other)]) mem[other][destination/4+i] = values[i];
+      if (other != leaver && copy.rank_mask[order_rank_of(other)]) mem[other][destination/4+i] = values[i];
       if (status == StOk) mem[leaver][destination/4+i] = values[i];
     end
     for (int p = 0; p < int'(bytes / 128); p++) begin
@@ -2058,7 +2058,7 @@ task automatic test_exit_writes();
     foreach (x[i]) begin
       x[i] = 256 * round + 32 * i;
       check.set_initial(target, x[i] / 4, mem[target][x[i]/4]);
-      store_index[i] = order_push(leaver, word_access(OpStore, 1, rank_of(target), x[i],
+      store_index[i] = order_push(leaver, word_access(OpStore, 1, order_rank_of(target), x[i],
                                                       32'h5500_0000 | (round << 8) | i));
     end
 
@@ -2159,7 +2159,7 @@ task automatic test_exit_access();
     in.source_offset = OffsetW'(Sms * RegionBytes);
     in.bytes = 256;
     in.rank_mask = MaxSms'(1) << leaver_rank;
-    if (k == 1) in.rank_mask |= MaxSms'(1) << rank_of(peer);
+    if (k == 1) in.rank_mask |= MaxSms'(1) << order_rank_of(peer);
     index = order_push(peer, in, 1'b1);
     order_wait(peer, index, 3000, "copy to an exited rank");
     if (order_rec[peer][index].status != StExited) begin
@@ -2230,7 +2230,7 @@ task automatic test_exit_reset();
   flood_start(target, 300);
   repeat (20) @(posedge clk);
   for (int i = 0; i < 4; i++) begin
-    void'(order_push(leaver, word_access(OpStore, 1, rank_of(target), 32 * i, i)));
+    void'(order_push(leaver, word_access(OpStore, 1, order_rank_of(target), 32 * i, i)));
   end
   while (order_rec[leaver].size() < order_pushed[leaver]) @(posedge clk);
   @(negedge clk);
