@@ -106,8 +106,9 @@ module imd_exit
     // The target leaves the live state in the same edge as the acknowledge and the hold release
     assign node_exit_o[sm] = drained[sm] && live_i[sm];
     assign exit_ack_o[sm] = (state_q[sm] == ExitDone);
-    assign busy_o[sm] = state_q[sm] inside {ExitQuiet, ExitHold, ExitDrain};
+    // Count an exit as busy from the cycle its request is taken, as the watchdog expects
     assign start_o[sm] = (state_q[sm] == ExitIdle) && exit_req_i[sm];
+    assign busy_o[sm] = start_o[sm] || (state_q[sm] inside {ExitQuiet, ExitHold, ExitDrain});
   end
 
   // Hold new requests toward every SM whose exit has drained its own node

@@ -472,6 +472,7 @@ module imd_scope
       beat.op = ((rel_active_arrive & rel_emit_onehot) != '0) ? OpCbarArrive : OpFenceRel;
       beat.status = rel_status;
     end
+    beat.lane_status = {Lanes{beat.status}};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

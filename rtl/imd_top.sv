@@ -174,6 +174,7 @@ module imd_top
     .Channels(ReqChannels),
     .InDepth(RouterInDepth),
     .OutCredits(TargetQueueDepth),
+    .Multicast(Cfg.mcast),
     .flit_t(req_flit_t)
   ) u_req_router (
     .clk(clk),
