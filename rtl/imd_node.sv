@@ -112,7 +112,6 @@ module imd_node
   logic                   scope_idle;
   logic                   target_idle;
   logic [     MaxSms-1:0] agent_busy_dest;
-  logic [     MaxSms-1:0] scope_busy_dest;
   logic [MaxTrackers-1:0] tracker_busy;
   logic [MaxTrackers-1:0] tracker_start;
   logic                   fence_busy;
@@ -509,7 +508,6 @@ module imd_node
       .l1_inv_ack_i        (l1_inv_ack_i),
       .cbar_arrive_o       (cbar_arrive_o),
       .cbar_release_i      (cbar_release_i),
-      .busy_dest_o         (scope_busy_dest),
       .idle_o              (scope_idle),
       .fence_busy_o        (fence_busy),
       .fence_start_o       (fence_start),
@@ -518,7 +516,9 @@ module imd_node
   );
 
   // Exit and watchdog view
-  assign busy_dest_o = agent_busy_dest | scope_busy_dest | bulk_busy_dest;
+  // A copy counts in the scope unit from its issue, but toward an exiting SM it is busy only once
+  // it has begun, because a copy held by that exit must not hold the exit back
+  assign busy_dest_o = agent_busy_dest | bulk_busy_dest;
   assign quiet_o = agent_idle && scope_idle && bulk_idle;
   assign target_idle_o = target_idle;
 

@@ -51,7 +51,6 @@ module imd_scope
     output logic                    cbar_arrive_o,
     input  logic                    cbar_release_i,
     // Exit and watchdog
-    output logic       [MaxSms-1:0] busy_dest_o,
     output logic                    idle_o,
     output logic                    fence_busy_o,
     output logic                    fence_start_o,
@@ -133,7 +132,6 @@ module imd_scope
   );
 
   assign epoch_o = epoch;
-  assign busy_dest_o = pending[0] | pending[1];
   assign active_ranks = MaxSms'((1 << Sms) - 1);
 
   // ---------------------------------------------------------------------------
@@ -237,6 +235,7 @@ module imd_scope
   logic                   rel_left;
   status_e                rel_status;
   status_e                posted_status;
+  logic                   launch;
   logic                   rel_flip;
   logic                   rel_drained;
   logic                   rel_emit;
@@ -268,8 +267,10 @@ module imd_scope
       epoch              <= 1'b0;
       l1_drain_req_o     <= 1'b0;
     end else begin
-      // Keep the first posted error until a release reports it
-      if (posted_fail_i && (posted_status == StOk)) begin
+      // Keep the first posted error until a release reports it, and start every block clean
+      if (launch) begin
+        posted_status <= StOk;
+      end else if (posted_fail_i && (posted_status == StOk)) begin
         posted_status <= posted_fail_status_i;
       end
 
@@ -332,6 +333,19 @@ module imd_scope
   end
 
   assign posted_status_o = posted_status;
+
+  // Find the launch of a new block on this node
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= node_cfg_i.live;
+    end
+  end
+
+  assign launch = node_cfg_i.live && !live_q;
 
   // ---------------------------------------------------------------------------
   // Acquires and released barrier waits

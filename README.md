@@ -8,8 +8,9 @@ Imst-DSM is a distributed shared-memory fabric for a GPU processing cluster of u
    SM n  .-------v------+---------------------v-----+--------.
          |  imd_req_agent  -- own-rank flits -->  imd_target  |   imd_node
          |  (coalesce,                         (banks, SECDED,|   x CLUSTER_SMS
-         |   trackers,                          imd_atomic)   |
-         |   reassembly)                                      |
+         |   trackers,                          imd_atomic,   |
+         |   reassembly)                        imd_txbar)    |
+         |  imd_scope (fences, cbar)   imd_bulk (copies)      |
          '----+-------^------------------------^-------+-------'
               |       |                        |       |
       requests|       |responses       requests|       |responses
@@ -17,6 +18,7 @@ Imst-DSM is a distributed shared-memory fabric for a GPU processing cluster of u
          .-------------------------.     .-------------------------.
          | imd_router (requests)   |     | imd_router (responses)  |
          | ordered + bulk channels |     | one channel             |
+         | imd_mcast               |     |                         |
          '-------------------------'     '-------------------------'
 
          imd_ctrl: APB4 registers, cluster maps, launch, error log, watchdog, interrupt
@@ -25,32 +27,18 @@ Imst-DSM is a distributed shared-memory fabric for a GPU processing cluster of u
 
 ## Features
 
-Built and tested in this release:
-
 - Remote loads and stores of 1, 2, 4, 8 and 16 bytes per lane, coalesced into 32-byte sector flits, with lane-order reassembly and per-lane status.
 - Integer atomics on 32 and 64 bits (add, signed and unsigned min and max, and, or, xor, exchange, CAS), FP32 add, min and max, and FP16x2 and BF16x2 adds with round-to-nearest-even, in a four-stage pipeline with same-address forwarding.
 - Own-rank accesses through the local queue in program order with the local port.
-- The request network with ordered and bulk channels and the response network, both credit-based crossbars with an age-based separable allocator and an output speedup of two.
+- The request network with ordered and bulk channels and the response network, both credit-based crossbars with an age-based separable allocator and an output speedup of two. Multicast bulk flits are forked to every output of their mask in one cycle once credit is held on all of them.
 - Per-bank arbitration with partial grants, conflict replay, pair grants for 64-bit values and a work-conserving remote share of all bank cycles.
 - SECDED per 32-bit word with correction, scrubbing, poison and one-shot error injection.
-- Cluster maps, launch with refusals, cluster isolation, the error log with exact counts and the interrupt over APB4.
-- The cluster barrier's combining tree for clusters of 1 to 16 SMs side by side, releasing every member 2 cycles after the last arrival.
-- Block exit and teardown: the wait for a quiet node, the hold of new requests toward the exiting SM, the drain of requests already sent, and relaunch.
-- The watchdog over trackers, copies, fences, exits and parked waits, with its own limit for waits.
-- The target's half of bulk copies: bulk-channel writes and one in-order acknowledgment per copy.
 - The scope unit: acknowledgment counters per destination and epoch, releases and acquires at block, cluster and device scope, the L1 drain and invalidate handshakes, and the release status of posted errors.
-- The node's half of the cluster barrier: arrivals counted against the block's warp count, and parked waits released together by one response beat with their warp mask.
-
-Not built yet (the ports are present at their final width; see the known issues):
-
-<<<<<<< HEAD
-- The transaction-barrier engine, the bulk engine, the multicast replicator and the combining tree of the hardware cluster barrier.
-- Block exit and the watchdog.
-=======
-- Fences and the scope unit with its L1 drain and invalidate handshakes.
-- The transaction-barrier engine, the bulk engine and the multicast replicator.
-- The node's side of the cluster barrier (warp arrivals and parked waits) and the node signals that block exit and the watchdog read.
->>>>>>> cbar
+- Transaction barriers: expect, arrive and byte counts of stores and bulk flits as 64-bit read-modify-writes in the atomic unit, byte counts combined per 128-byte packet, and up to 64 parked waits per SM woken together by one response beat.
+- Bulk copies of up to 64 KiB, eight per SM, read through the local queue in 128-byte packets, unicast or multicast, with one acknowledgment per destination and copy.
+- The hardware cluster barrier: arrivals counted against the block's warp count, a combining tree of fan-in four for clusters of 1 to 16 SMs side by side, and parked waits released together by one beat.
+- Block exit and teardown: the wait for a quiet node, the hold of new requests toward the exiting SM, the drain of requests already sent, and relaunch.
+- Cluster maps, launch with refusals, cluster isolation, the error log and the interrupt over APB4, and the watchdog over trackers, copies, fences, exits and parked waits.
 
 ## Configuration
 
