@@ -77,7 +77,7 @@ Ports
      - A posted instruction failed at issue or at its target
    * - ``posted_status_o``
      - out
-     - First posted failure not yet reported, shown on ``exit_status_o``
+     - First posted failure not yet reported, shown on ``exit_status_o``. It clears when a new block is launched
    * - ``l1_drain_req_o``, ``l1_drain_ack_i``
      - out, in
      - Four-phase L1 drain handshake
@@ -90,9 +90,6 @@ Ports
    * - ``cbar_release_i``
      - in
      - One-cycle pulse when the cluster's phase flips
-   * - ``busy_dest_o``
-     - out
-     - A counter of that destination is non-zero in either epoch
    * - ``idle_o``
      - out
      - No command, batch, parked wait or count is outstanding
