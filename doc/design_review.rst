@@ -15,8 +15,7 @@ In the last column, top-level tests are named as in the test list of
 control cases by the part of ``make test-ctrl`` that runs them. A
 protocol-model entry names the model and the rule of ``make model`` that
 the row depends on. The model checks the design with the rule in force
-and shows the failure with it turned off. A row whose feature is not
-built yet says so.
+and shows the failure with it turned off.
 
 .. list-table::
    :header-rows: 1
@@ -37,8 +36,9 @@ built yet says so.
      - A release enters an epoch only when every counter of that epoch is
        zero, and completes when the epoch it left has drained for its
        scope.
-     - ``make model``: message model, release epoch rule. Top level not
-       yet covered (fences not built)
+     - ``fence_epoch`` (the row's sequence), ``scope_release``, ``order_mp``,
+       ``order_sb``, ``order_iriw``. ``make model``: message model, release
+       epoch rule
    * - 2
      - A local-port store to D waits behind bank conflicts in the local
        queue. ``cbar.arrive.release`` completes because no DSM counter
@@ -47,9 +47,9 @@ built yet says so.
      - High
      - Local-port writes count against the own rank in the current epoch
        until they are performed, so a release covers them.
-     - ``make model``: message model, rule that local-port and own-rank
-       writes count against the own rank. Top level not yet covered
-       (fences and cluster barrier not built)
+     - ``fence_local_cbar`` (the row's sequence), ``order_cbar``. ``make
+       model``: message model, rule that local-port and own-rank writes
+       count against the own rank
    * - 3
      - A ``dsm.st`` to the own rank crosses the network while a later
        local load of the same word reaches the bank first. In the same
@@ -61,9 +61,10 @@ built yet says so.
        SM presents each warp's requests across both ports in program
        order, and bulk source reads also pass through the local queue.
      - ``local_order``, ``target_local_queue_order``,
-       ``target_pipe_same_address_hold``. ``make model``: message model,
-       bulk reads through the local queue. The own-rank expect and the
-       bulk read are not yet covered (features not built)
+       ``target_pipe_same_address_hold``, ``txbar_own_expect`` (local store
+       then own-rank expect, and local store then a copy reading it; the
+       expect case fails and is a known issue). ``make model``: message
+       model, bulk reads through the local queue
    * - 4
      - A 64-bit CAS on four lanes of one sector needs 64 bytes of compare
        and swap values, which do not fit a 32-byte flit.
@@ -81,8 +82,8 @@ built yet says so.
      - Medium
      - A copy counts once per destination and epoch until that
        destination acknowledges it.
-     - ``make model``: message model, bulk copies counted per destination.
-       Top level not yet covered (bulk copies and fences not built)
+     - ``fence_bulk`` (the row's sequence). ``make model``: message model,
+       bulk copies counted per destination
    * - 6
      - 32 lanes of ``atom.add`` hit one word that has a double-bit error.
        Lane 0 returns poison, but lane 1 takes the forwarded value made
@@ -103,10 +104,10 @@ built yet says so.
      - An uncorrectable error on a barrier wakes every warp parked on it
        with poison and is logged. Parked waits have their own watchdog
        limit.
-     - ``make model``: message model, poison wake rule, and pipeline model,
-       barrier mix. ``make test-ctrl`` (watchdog, parked waits under their
-       own limit). Top level not yet covered (transaction barriers not
-       built)
+     - ``txbar_poison`` (parked waits woken with poison and the error
+       logged). ``make model``: message model, poison wake rule, and
+       pipeline model, barrier mix. ``make test-ctrl`` (watchdog, parked
+       waits under their own limit)
    * - 8
      - A multicast copy goes to ranks 4 and 5, and rank 5 exits with half
        a packet landed. The remaining flits fail one by one, and the
@@ -115,10 +116,9 @@ built yet says so.
      - Bulk flits get no responses of their own. Each destination sends
        one acknowledgment per copy when its last flit lands, carrying the
        first failing status kept per source and copy.
-     - ``target_bulk_ack_order`` (first error in the acknowledgment).
-       ``make model``: message model, bulk acknowledgment and exit rules.
-       Top level not yet covered (bulk copies, multicast and exit not
-       built)
+     - ``exit_mcast`` (a destination exits during a multicast copy),
+       ``target_bulk_ack_order``. ``make model``: message model, bulk
+       acknowledgment and exit rules
    * - 9
      - With 64 KiB per SM, a store to offset 0x18000 loses its high
        address bits and overwrites the tile at 0x8000.
@@ -126,9 +126,9 @@ built yet says so.
      - Out-of-range and misaligned accesses get their own lane statuses,
        checked at the request agent and the bulk engine and again at the
        target, which then writes nothing.
-     - ``errors`` in every configuration, including 64 and 96 KiB,
-       ``target_refusals``. Bulk copies and barrier offsets not
-       yet covered (features not built)
+     - ``errors`` in every configuration, including 64 and 96 KiB
+       (lanes and barrier offsets), ``copy_args`` (bulk ranges),
+       ``target_refusals``
    * - 10
      - A corrected error occupies the only full error record, so the
        address of a later uncorrectable error is lost. Corrected data is
@@ -154,7 +154,7 @@ built yet says so.
        is corrected by row 22). Local lanes displaced by remote join the
        next wave. A lookahead of one entry on different words follows if
        measurement still falls short.
-     - ``alltoall`` (fails, worst SM 72.1%), ``permutation``, ``share``,
+     - ``alltoall`` (worst SM 75.6% at 16 SMs), ``permutation``, ``share``,
        ``target_remote_share``
    * - 13
      - One acknowledgment per packet and destination makes a 64 KiB
@@ -163,7 +163,8 @@ built yet says so.
        responses.
      - Medium
      - One acknowledgment per copy and destination (row 8).
-     - Not yet covered (bulk copies and multicast not built)
+     - ``copy_bandwidth`` and ``bulk_rate`` (one acknowledgment per copy and
+       destination, multicast near link rate)
    * - 14
      - Every bulk flit with a barrier offset becomes a 64-bit
        read-modify-write with write-back priority on the barrier's banks,
@@ -171,7 +172,9 @@ built yet says so.
      - Medium
      - The barrier engine combines consecutive byte counts for one
        barrier into one update, at least one per 128-byte packet.
-     - Not yet covered (transaction barriers and bulk copies not built)
+     - ``copy_bandwidth`` measures a copy counted into a barrier on the
+       data's banks at 15.6 B/cycle, about half of link rate, so this row is
+       not yet met and is a known issue
    * - 15
      - An FP32 add needs about 3.4 ns of logic. The execute stage gives
        about 1.7 ns, and execute with write-back about 2.9 ns.
@@ -179,8 +182,8 @@ built yet says so.
      - The FP add spans the correction, execute and write-back stages
        with a stated budget per stage. A dependent operation on the same
        word waits for the final result.
-     - Not yet covered (``make synth`` is not built). The same-word wait is
-       covered under row 17
+     - Not covered: ``make synth`` did not finish for the target and
+       atomic unit. The same-word wait is covered under row 17
    * - 16
      - Each parked ``cbar.wait`` completes with a beat of its own. With 16
        warps per block the last release leaves after 27 cycles, above
@@ -188,9 +191,8 @@ built yet says so.
      - Medium
      - One release beat carries a mask of every warp it releases, and
        barrier wakes do the same.
-     - ``make test-cbar`` (every member released 2 cycles after the last
-       arrival, at 2, 7 and 16 SMs). The release beat with its warp mask
-       is not yet covered (the scope unit is not built)
+     - ``cbar_latency`` (13 cycles from the last arrive to the release beat
+       with 16 warps per block at 16 SMs), ``cbar_mask``, ``make test-cbar``
    * - 17
      - With the FP add split over stages, an integer ``exch`` or ``cas``
        right behind an FP add on the same word forwards an unfinished
@@ -209,9 +211,9 @@ built yet says so.
      - High
      - The target sends a copy's acknowledgment only after every earlier
        bulk flit from that source has written all its words.
-     - ``target_msg_bulk_ack_order``, ``target_bulk_ack_order``.
-       ``make model``: message model, in-order bulk retirement rule. Top
-       level not yet covered (bulk engine not built)
+     - ``copy_ack_order``, ``target_msg_bulk_ack_order``,
+       ``target_bulk_ack_order``. ``make model``: message model, in-order
+       bulk retirement rule
    * - 19
      - A load corrects a single-bit error in a word and keeps the
        corrected value for the write-back. A store from another source to
@@ -249,8 +251,9 @@ built yet says so.
        already begun are served. The target becomes exited only when no
        source has anything outstanding toward it and its ingress queues
        are empty, and the held requests then fail with the exited status.
-     - ``make model``: message model, exit rule. Top level not yet covered
-       (the source hold needs the scope and bulk units)
+     - ``exit_cas``, ``exit_access``, ``exit_writes``, ``exit_relaunch``,
+       ``exit_reset``, ``make test-ctrl`` (exit harnesses). ``make model``:
+       message model, exit rule
    * - 22
      - The deficit is charged only on contended bank cycles. A remote
        flit needs 8 banks while local traffic wants all 32, so contention

@@ -198,7 +198,20 @@ that has a flit and a credit, rotating between the two when both have.
 An output reports room for a channel only while two more flits fit,
 because both grant slots of one cycle may pick the same channel. The
 count includes the flits being written in the same cycle. The entries are
-registers rather than a RAM, because two flits can land in one cycle.
+registers, because two flits can land in one cycle and a one-port RAM
+takes one write.
+
+At 16 ports the request router's output buffers are 28 entries of 365
+bits per output, about 163 kbit of flops, or about 47,700 um2 of ASAP7
+flip-flops before the write and read muxes. Two interleaved banks of 14
+entries per output, each built from one-read one-write register-file
+macros, would take both flits of a cycle because the two free entries
+are always chosen one per bank, and would need about 21,000 um2 of macros
+for the whole router. These areas are library figures, not synthesis
+results. The register version is kept in this release because it was the
+one measured against the throughput target, and at 4 ports (the build of
+``make pnr``) the 41 kbit of flops is small. The banked version is the
+next step once ``make synth`` gives the router's area.
 
 Smaller output buffers fall short of the throughput target. An earlier
 version of this router had a separate queue per channel, and on the

@@ -112,24 +112,27 @@ When `make elab` ran the checks on all sixteen node modules of the default build
 
 ## Results
 
-Figures from the runs named in the last column. The top-level figures are measured at the ports by `make test-top` (part of `make test`), the router and target figures in those units alone.
+Figures from the runs named in the last column. The top-level figures are measured at the ports by `make test-top` (part of `make test`), the router, target and cluster-barrier figures in those units alone.
 
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
-| Uncontended `dsm.ld` of 128 B, command beat to last lane | 30 cycles at 2, 8 and 16 SMs | 23 cycles at 2, 4, 7, 8 and 16 SMs | `make test-top` |
-| All-to-all random 128 B stores at 16 SMs, local traffic on half the bank cycles, worst SM | 75% of 32 B/cycle | 72.1% (mean 76.4%), missed | `make test-top` |
+| Uncontended `dsm.ld` of 128 B, command beat to last lane | 30 cycles at 2, 8 and 16 SMs | 23 cycles at 4 and 16 SMs | `make test-top` |
+| All-to-all random 128 B stores at 16 SMs, local traffic on half the bank cycles, worst SM | 75% of 32 B/cycle | 75.6% (mean 77.9%) | `make test-top` |
 | Permutation stores at 16 SMs | 90% | 100% | `make test-top` |
 | Remote share under saturating local traffic, 1,000-cycle windows, share 4/16 | 8,000 words per window at 32 banks | 8,000 | `make test-top` |
-| Same, share 2/16 | 4,000 words per window | 4,064 | `make test-top` |
-| Remote share in the target alone, lowest window, 32 banks, share 4/16 | 25% of bank cycles | 25.0% | `make test-target` |
-| Router alone, 16 ports, 2 channels, uniform destinations in four-flit bursts | 0.75 flit per cycle per input | 0.780 | `make test-router` |
-| Router alone, 16 ports, permutation | 0.90 | 1.000 | `make test-router` |
-| `cbar` with 16 SMs arriving together, arrive accepted to release beat | 20 cycles | not measured (the scope unit is not built) | none |
+| Same, share 2/16, lowest window | 4,000 words per window | 4,056 | `make test-top` |
+| `cbar` with 16 SMs arriving together, last arrive to release beat, 1 warp per block | 20 cycles | 18 cycles | `make test-top` (`cbar_latency`) |
+| Same, 16 warps per block, all released by one beat | 20 cycles | 13 cycles | `make test-top` (`cbar_latency`) |
 | Cluster barrier alone, last arrival to release of every member, 16 SMs | part of the 12-cycle budget | 2 cycles | `make test-cbar` |
+| Unicast copy of 16 KiB to an idle SM | none stated | 30.6 B/cycle | `make test-top` (`copy_bandwidth`) |
+| Same, counted into a barrier on the data's banks | none stated | 15.6 B/cycle | `make test-top` (`copy_bandwidth`) |
+| Multicast copy of 64 KiB to 3 SMs, at 4 SMs | none stated | 31.6 B/cycle to each | `make test-top` (`copy_bandwidth`) |
+| Router alone, 16 ports, 2 channels, uniform destinations in four-flit bursts | 0.75 flit per cycle per input | 0.798 | `make test-router` |
+| Router alone, 16 ports, permutation | 0.90 | 1.000 | `make test-router` |
 | Message protocol model, 3 SMs and 2 addresses | no error | 569,179 states, no error | `make model` |
 | Atomic pipeline model | no error | 1,115,287 states, no error | `make model` |
 
-The ASAP7 figures (`make synth`, `make pnr`) have not been produced, see the known issues.
+The remote-share figure of the target alone and the models were not run again for this release. The ASAP7 figures are in the next section.
 
 ## Synthesis with `make synth`
 
@@ -153,22 +156,13 @@ Every figure is from `make synth`. The rows marked not finished were still in th
 
 ## Known issues
 
-Each line is a failing test, a missed target or a feature not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
+Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
-- `alltoall` (`make test-top`, 16 SMs): the worst SM delivers 72.1% of 32 B/cycle against the 75% target, with a mean of 76.4%. The router alone reaches 78%, so the loss is at the target queues and the injection side. The architecture's next step, a lookahead of one entry on different words at the ordered queue's head, is not built.
-- The node counts a local-port write as performed when its response leaves the target, which is at or after the write's last bank write. The target's own write-done pulse is not built.
-- Not built: the transaction-barrier engine. `txbar.wait` completes with `StUnsupported`, barrier-update flits are answered with `StUnsupported`, and a store with `txbar_en` writes its data and is acknowledged with `StUnsupported`.
-- Not built: the bulk engine and the multicast replicator. Bulk instructions complete with `StUnsupported`. The target's half (bulk-channel writes and the in-order per-copy acknowledgment) is built and tested in `make test-target`.
-<<<<<<< HEAD
-- Not built: the combining tree of the hardware cluster barrier. The top level stands in for it by releasing every live member of a cluster in the cycle after the last member's arrival, so the 20-cycle target is not measured.
-- Not built: block exit and the watchdog. The exit request is never acknowledged, and the watchdog registers are unmapped.
-=======
-- Not built: the node's side of the cluster barrier. `cbar` instructions complete with `StUnsupported`, no node sends an arrival, and the 20-cycle target is not measured at the ports.
-- Block exit runs on stand-in node signals until the scope and bulk units are built. A node counts as quiet when its request agent is idle, and while the agent has anything in flight it counts as busy toward every SM. An exit is therefore correct but can wait for unrelated traffic of other SMs to pause, and the source hold is not yet applied.
-- The watchdog sees only exits until the nodes report their trackers, copies, fences and parked waits.
->>>>>>> cbar
-- Not built: `make synth`, `make pnr` and the `syn/` folder. No timing at 533 MHz has been measured. Gate-level estimates made while designing put the router's allocation stage at 51 two-input gate levels and the SECDED correction plus floating-point alignment at about 1.5 ns, both of which need checking in the flow.
-- Not built: the `coverage` and `formal` CI targets, which follow once every unit runs at the top level.
-- Mutants: the shares of the router, the arithmetic, the control unit, the target agent and the request agent are drawn (14 rows). The units not built yet get theirs when their tests first pass. Two rows are waived as equivalent, with the reason in the table. Three survivors are listed in `dv/known_failures.txt` and still need a test or an equivalence proof. M07 breaks the reset of the injected-write report, which only the scope unit will read. M09 swaps the order of the two symmetric staging buffers after reset. M14 changes the default of the bulk queue's push entry. M10, M11 and M12 had no clean run before this release, so `make mutants` gives their outcome.
-- `ERR_COUNT` and `CE_COUNT` are exact in the log, but the target does not yet name the corrected errors among the further errors of a cycle and saturates their count at 15, so at the top level `CE_COUNT` misses corrected errors behind another report of the same target and cycle, and both counts miss errors past 16 in one target cycle.
-- The request router's output buffers hold 28 flits per output, about 163 kbit of flops at 16 ports, which the 75% burst target needed. A RAM cannot replace them because two flits can land in one cycle.
+- `txbar_own_expect` (`make test-top`): a `txbar.expect` on the SM's own rank, issued right after a local-port store that initialized the barrier, can read the barrier before that store has written it. The barrier then loses its initial arrivals and the wait hangs. This breaks the program order of the local port and own-rank flits for barrier updates (design-review row 3).
+- `copy_eight` (`make test-top`): with eight copies in flight, a ninth `dsm.bulk` is accepted at the issue port into the request agent's staging buffer, where it waits for a free copy, instead of waiting at the issue port as the specification says.
+- `errlog` (`make test-top`): `CE_COUNT` misses corrected errors that a target reports behind another error of the same cycle, because the target does not yet name the corrected errors among its further errors and saturates their count at 15. The error log itself counts exactly (`make test-ctrl`).
+- A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but design-review row 14 asks for near link rate.
+- `make synth` has figures for the control unit only. The other units did not finish synthesis on a shared, heavily loaded machine, so no timing at 533 MHz is known for them, and no failing path has been fixed. `make pnr` has not been run.
+- The `coverage` and `formal` CI targets are not built.
+- Mutants: 30 rows are drawn. M03 and M05 are waived as equivalent and M14 is proved equivalent by eqy. The outcomes of the rows listed in `dv/known_failures.txt` come from CI's `make mutants`.
+- The request router's output buffers hold 28 flits per output, about 163 kbit of flops at 16 ports. Two interleaved one-write RAMs per output, which can take two flits in one cycle, would hold them in about half the area, but they are not built.
