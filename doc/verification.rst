@@ -117,8 +117,8 @@ Every test also checks these rules in every cycle:
   release, and none while ``rst_n`` is low,
 * no response valid while ``rst_n`` is low,
 * response beats hold still while not taken,
-* the L1 request outputs and ``exit_ack_o`` stay low (fences and exit are
-  not built),
+* an L1 request is raised only while a device-scope fence is
+  outstanding,
 * a watchdog ends the test with a failure after ``+timeout`` cycles
   (200,000 by default), and every wait for a response or for idle has
   its own bound.
@@ -255,45 +255,69 @@ Test plan
        SMs to different bytes of one word
      - ``conflicts``
 
-Parts not built yet
--------------------
-
-These entries are planned and get their tests when the parts land.
+Synchronization, copies and exit
+--------------------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 22 58 20
 
-   * - Part
-     - Planned cover points
+   * - Feature
+     - Cover points
+     - Tests
+   * - Ordering checker
+     - Hand-built executions, allowed and forbidden, for every rule the
+       checker applies
+     - ``order_checker``
+   * - Litmus shapes
+     - Message passing, store buffering, IRIW and data through a barrier
+       (with ``txbar`` and with ``cbar``), 300 runs each with random
+       delays, local traffic and backpressure, and a histogram of the
+       outcomes
+     - ``order_mp``, ``order_sb``, ``order_iriw``, ``order_txbar``,
+       ``order_cbar``
    * - Fences
-     - Release at block, cluster and device scope waiting for earlier
-       writes, atomics and barrier updates, local-port writes in block
-       scope, the drain and invalidate handshakes with random delays,
-       releases pending together, a release reporting the first posted
-       error. Litmus shapes with the ordering checker: message passing,
-       store buffering, IRIW. A delayed store, a block release, a cluster
-       release and a flag (the epoch case of the design review)
+     - The epoch case of the design review, local-port writes covered by
+       a cluster-barrier release, a copy covered by a release, the drain
+       and invalidate handshakes with random delays, response
+       backpressure, a release reporting a failed posted store, a fence
+       with nothing outstanding, reset in mid-fence and a fence in the
+       first cycle after it, acquires against later loads
+     - ``fence_epoch``, ``fence_local_cbar``, ``fence_bulk``,
+       ``fence_device``, ``fence_backpressure``, ``fence_posted_error``,
+       ``fence_idle``, ``fence_reset``, ``scope_release``,
+       ``scope_acquire``, ``scope_posted``
    * - Cluster barrier
-     - All 16 SMs arriving in one cycle (20-cycle target), many warps per
-       block released by one beat, waits on an old phase, data written
-       on the local port under bank conflicts and read by a peer after
-       the barrier
+     - Release latency at 2, 4, 8 and 16 SMs with 1 and 16 warps, clusters
+       of different sizes at once, an arrive waiting for pending writes,
+       phases back to back, one beat with the mask of every warp released
+     - ``cbar_latency``, ``cbar_clusters``, ``cbar_pending``,
+       ``cbar_phases``, ``cbar_mask``, ``scope_cbar``
    * - Transaction barriers
-     - Bytes landing before the expect, phase flip and reload, waits that
-       return at once and parked waits woken together, an uncorrectable
-       error on a barrier word with a parked wait, data signaled through
-       a barrier (litmus), a local store then an own-rank expect
+     - Bytes before the expect, a local store then an own-rank expect, a
+       poisoned barrier with parked waits, 64 parked waits and one more,
+       one wake beat per flip with its mask
+     - ``txbar_early``, ``txbar_own_expect``, ``txbar_poison``,
+       ``txbar_waiters``, ``txbar_wake_mask``
    * - Bulk copies and multicast
-     - Argument checks, eight copies in flight and a ninth waiting, two
-       multicasts with overlapping masks from different sources, a local
-       store followed by a bulk read of it, the acknowledgment only after
-       every earlier flit of the copy has written, bandwidth with the
-       barrier on the same banks, copy then release then flag
+     - A 16 KiB multicast to four ranks with the consumers waiting on their
+       barriers, overlapping multicasts from every SM, eight copies and a
+       ninth, a 64 KiB copy, every bad argument, the acknowledgment after
+       every earlier flit under bank conflicts, random mixed traffic, reset
+       in mid-copy, and the copy bandwidths
+     - ``mcast16k``, ``mcast_overlap``, ``copy_eight``, ``copy_64k``,
+       ``copy_args``, ``copy_ack_order``, ``copy_random``, ``copy_reset``,
+       ``copy_bandwidth``, ``bulk``, ``bulk_rate``
    * - Exit
-     - Exit with inbound accesses in flight (a peer's CAS completes
-       before or fails after), exit while a multicast to the block is in
-       flight, exit status carrying a posted error
+     - A peer's CAS in flight at exit, exit during an inbound multicast,
+       exit with the block's own writes unacknowledged, every operation to
+       an exited rank, relaunch, reset in mid-exit
+     - ``exit_cas``, ``exit_mcast``, ``exit_writes``, ``exit_access``,
+       ``exit_relaunch``, ``exit_reset``
+   * - Error log
+     - Several errors of one node in one cycle and of every node at once,
+       overflow, the interrupt raised and cleared
+     - ``errlog``
 
 Review cases
 ------------
@@ -313,9 +337,9 @@ Review cases
    * - An uncorrectable error under a stream of same-word atomics
      - ``ecc``
    * - A bulk copy's acknowledgment waits for earlier bulk flits
-     - planned with bulk copies
+     - ``copy_ack_order``
    * - A block must not exit while inbound accesses are in the network
-     - planned with exit
+     - ``exit_cas``
    * - Remote share over all bank cycles
      - ``share``
 
@@ -372,11 +396,11 @@ list. The load latency is the same in every configuration.
    * - Measurement
      - Result
      - Target
-   * - 128-byte ``dsm.ld`` latency at 2, 4, 7, 8 and 16 SMs
+   * - 128-byte ``dsm.ld`` latency at 4 and 16 SMs
      - 23 cycles
      - 30 cycles
    * - All-to-all stores, 16 SMs
-     - worst SM 72.1%, mean 76.4% (missed)
+     - worst SM 75.6%, mean 77.9%
      - 75%
    * - Permutation stores, 16 SMs
      - every SM 100%
@@ -385,35 +409,16 @@ list. The load latency is the same in every configuration.
      - 8,000 words in every window
      - 8,000 words
    * - Remote share 2/16, 16 SMs, 32 banks
-     - 4,064 words in every window
+     - 4,056 words in the lowest window
      - 4,000 words
 
-The all-to-all figure depends on the random destinations. Another seed
-gave a worst SM of 77.0%, so the design sits at the target and some
-destination patterns fall below it.
+The all-to-all figure depends on the random destinations. An earlier
+build gave a worst SM of 72.1% with the same seed, so the design sits at
+the target and some destination patterns can fall below it.
 
 Known failures
 ==============
 
-These tests fail against the current design and stay in the suite.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Test
-     - Failure
-   * - ``regs``
-     - A read at address 0x003 or 0x00E answers with ``pslverr_o`` and
-       zero, although the specification ignores address bits 1:0
-   * - ``errors``
-     - A store with ``txbar_en`` and a misaligned ``txbar`` fails every
-       lane, as it should, but is logged four times (once per sector)
-       instead of once for the instruction
-   * - ``local_remote``, ``conflicts``
-     - A local write whose lanes 0 and 5 write one word lets a remote load
-       return lane 0's data, which the specification never lets any
-       access observe, because the higher lane's bytes are the ones
-       written and each access is indivisible per word
-   * - ``alltoall``
-     - The worst SM delivers 72.1% of 32 B per cycle with the listed seed
+The tests that fail against the current design stay in the suite and are
+listed, each with its reason, in ``dv/known_failures.txt`` and in the
+README's known issues.
