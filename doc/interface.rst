@@ -1578,8 +1578,7 @@ same with ``l1_inv_req_o`` and ``l1_inv_ack_i`` after its loads have
 returned. One handshake serves every fence of a batch. Block and cluster
 scope never raise either request.
 
-``exit_status_o`` shows the status that the next release would report. It reads
-``StOk`` again from the launch of the next block on the SM.
+``exit_status_o`` shows the status that the next release would report.
 
 Cluster barrier
 ---------------

@@ -77,7 +77,7 @@ Ports
      - A posted instruction failed at issue or at its target
    * - ``posted_status_o``
      - out
-     - First posted failure not yet reported, shown on ``exit_status_o``. It clears when a new block is launched
+     - First posted failure not yet reported, shown on ``exit_status_o``
    * - ``l1_drain_req_o``, ``l1_drain_ack_i``
      - out, in
      - Four-phase L1 drain handshake

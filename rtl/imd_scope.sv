@@ -235,7 +235,6 @@ module imd_scope
   logic                   rel_left;
   status_e                rel_status;
   status_e                posted_status;
-  logic                   launch;
   logic                   rel_flip;
   logic                   rel_drained;
   logic                   rel_emit;
@@ -267,10 +266,8 @@ module imd_scope
       epoch              <= 1'b0;
       l1_drain_req_o     <= 1'b0;
     end else begin
-      // Keep the first posted error until a release reports it, and start every block clean
-      if (launch) begin
-        posted_status <= StOk;
-      end else if (posted_fail_i && (posted_status == StOk)) begin
+      // Keep the first posted error until a release reports it
+      if (posted_fail_i && (posted_status == StOk)) begin
         posted_status <= posted_fail_status_i;
       end
 
@@ -333,19 +330,6 @@ module imd_scope
   end
 
   assign posted_status_o = posted_status;
-
-  // Find the launch of a new block on this node
-  logic live_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= node_cfg_i.live;
-    end
-  end
-
-  assign launch = node_cfg_i.live && !live_q;
 
   // ---------------------------------------------------------------------------
   // Acquires and released barrier waits
