@@ -132,7 +132,7 @@ module imd_exit_harness
           check("acknowledge falls after the request", sm, !exit_ack[sm]);
         end
         check("busy from request to acknowledge", sm,
-              exit_busy[sm] == (exit_req[sm] && req_before[sm] && !exit_ack[sm]));
+              exit_busy[sm] == (exit_req[sm] && !exit_ack[sm]));
         check("node exit only with a drained check", sm, !node_exit[sm] || live[sm]);
 
         // A quiet node with nothing inbound must be acknowledged within the bound
