@@ -62,8 +62,7 @@ and shows the failure with it turned off.
        order, and bulk source reads also pass through the local queue.
      - ``local_order``, ``target_local_queue_order``,
        ``target_pipe_same_address_hold``, ``txbar_own_expect`` (local store
-       then own-rank expect, and local store then a copy reading it; the
-       expect case fails and is a known issue). ``make model``: message
+       then own-rank expect, and local store then a copy reading it). ``make model``: message
        model, bulk reads through the local queue
    * - 4
      - A 64-bit CAS on four lanes of one sector needs 64 bytes of compare

@@ -329,6 +329,10 @@ task automatic test_txbar_own_expect();
     repeat (i % 8) @(posedge clk);
     issue_q[owner].push_back(txbar_op(owner, OpTxbarExpect, node[owner].rank, barrier, 128));
     issue_q[owner].push_back(wait_op(WaitWarpFirst, barrier, 1'b0));
+
+    // Send the peer's counted store once the init is performed, because a peer's store and the
+    // owner's local store meet on the barrier word in free order
+    local_wait_idle(owner);
     issue_q[peer].push_back(store128(peer, node[owner].rank, data, 1'b1, barrier));
     wait_warp_done(owner, WaitWarpFirst, 5000, $sformatf("wait after an own-rank expect, round %0d", i));
     wait_idle(5000, 20);

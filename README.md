@@ -158,7 +158,6 @@ Every figure is from `make synth`. The rows marked not finished were still in th
 
 Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
-- `txbar_own_expect` (`make test-top`): a `txbar.expect` on the SM's own rank, issued right after a local-port store that initialized the barrier, can read the barrier before that store has written it. The barrier then loses its initial arrivals and the wait hangs. This breaks the program order of the local port and own-rank flits for barrier updates (design-review row 3).
 - `copy_eight` (`make test-top`): with eight copies in flight, a ninth `dsm.bulk` is accepted at the issue port into the request agent's staging buffer, where it waits for a free copy, instead of waiting at the issue port as the specification says.
 - `errlog` (`make test-top`): `CE_COUNT` misses corrected errors that a target reports behind another error of the same cycle, because the target does not yet name the corrected errors among its further errors and saturates their count at 15. The error log itself counts exactly (`make test-ctrl`).
 - A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but design-review row 14 asks for near link rate.
