@@ -103,8 +103,8 @@ ci:
 	echo "ci: all stages took $$(( $$(date +%s) - start )) s"; \
 	exit $$failed
 
-# Synthesize each unit on ASAP7 with the OpenROAD flow and time it at the slow corner
-FLOW_HOME ?= /opt/orfs/flow
+# Synthesize each unit on ASAP7 with the OpenROAD flow and time it at the slow corner. FLOW_HOME
+# names the flow scripts' folder and comes from the environment.
 SYNTH_WORK := $(BUILD)/syn
 SYNTH_UNITS ?= req_agent target req_router rsp_router ctrl \
   $(foreach u,scope txbar bulk mcast cbar,$(if $(wildcard rtl/imd_$(u).sv),$(u)))
@@ -115,6 +115,7 @@ synth: $(addprefix synth-,$(SYNTH_UNITS))
 	@python3 syn/table.py $(SYNTH_WORK) $(SYNTH_UNITS)
 
 synth-%:
+	@[ -n "$(FLOW_HOME)" ] || { echo "FAIL synth-$*: FLOW_HOME is not set"; exit 1; }
 	@echo "synth: $* with the OpenROAD flow, log in $(SYNTH_WORK)/logs/asap7/imd/$*"
 	@TMPDIR=/tmp $(SYNTH_FLOW) synth > /dev/null \
 	  || { tail -30 $(SYNTH_WORK)/logs/asap7/imd/$*/1_2_yosys.log; echo "FAIL synth-$*"; exit 1; }
