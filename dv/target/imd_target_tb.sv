@@ -1110,6 +1110,11 @@ module imd_target_tb;
   // ---------------------------------------------------------------------------------------------
   // Tests
 
+  // Test sequencing: +test=<task name> runs one test alone
+  int    test_turn = -1;
+  string test_only = "";
+  bit    test_found = 1'b0;
+
   `include "imd_target_tests.svh"
 
   initial begin
@@ -1147,7 +1152,12 @@ module imd_target_tb;
     done_ready_percent = 100;
     next_tag = 0;
     clear_probes();
-    run_all_tests();
+    void'($value$plusargs("test=%s", test_only));
+    test_turn = 0;
+    wait (test_turn == TargetTests);
+    if (!test_found) begin
+      $fatal(1, "no test named %s", test_only);
+    end
     $display("target testbench: %0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) begin
       $fatal(1, "target testbench failed");

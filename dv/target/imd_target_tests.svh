@@ -1977,77 +1977,52 @@ task automatic test_local_write_done();
   end_test();
 endtask
 
-task automatic run_all_tests();
-  string only;
-  // Run one test alone with +test=<task name>
-  if ($value$plusargs("test=%s", only)) begin
-    reset_target();
-    wait_sweep();
-    case (only)
-      "test_sweep": test_sweep();
-      "test_basic": test_basic();
-      "test_waves": test_waves();
-      "test_partial": test_partial();
-      "test_local_order": test_local_order();
-      "test_atomics": test_atomics();
-      "test_forwarding": test_forwarding();
-      "test_same_word_queues": test_same_word_queues();
-      "test_ecc": test_ecc();
-      "test_scrub_vs_store": test_scrub_vs_store();
-      "test_pair_atomicity": test_pair_atomicity();
-      "test_bulk_ack": test_bulk_ack();
-      "test_refusals": test_refusals();
-      "test_remote_share": test_remote_share();
-      "test_random": test_random();
-      "test_pipe_fp_then_int": test_pipe_fp_then_int();
-      "test_pipe_held_operand": test_pipe_held_operand();
-      "test_pipe_poison_forward": test_pipe_poison_forward();
-      "test_pipe_poison_per_word": test_pipe_poison_per_word();
-      "test_pipe_same_address_hold": test_pipe_same_address_hold();
-      "test_pipe_pair_grant": test_pipe_pair_grant();
-      "test_pipe_scrub_after_load": test_pipe_scrub_after_load();
-      "test_msg_bulk_ack_order": test_msg_bulk_ack_order();
-      "test_error_count": test_error_count();
-      "test_reset_mid_traffic": test_reset_mid_traffic();
-      "test_local_write_merge": test_local_write_merge();
-      "test_txbar_basic": test_txbar_basic();
-      "test_txbar_combine": test_txbar_combine();
-      "test_txbar_wake_many": test_txbar_wake_many();
-      "test_txbar_poison": test_txbar_poison();
-      "test_local_write_done": test_local_write_done();
-      default: $fatal(1, "no test named %s", only);
-    endcase
-    return;
+// One process per test, run in list order, so that the tests do not all inline into one
+// function of the C++ model, which took the compiler most of an hour
+`define IMD_TARGET_TEST(index, name) \
+  initial begin \
+    wait (test_turn == index); \
+    if (test_only == "" || test_only == `"name`") begin \
+      test_found = 1'b1; \
+      if (test_only != "") begin \
+        reset_target(); \
+        wait_sweep(); \
+      end \
+      name(); \
+    end \
+    test_turn = index + 1; \
   end
-  test_sweep();
-  test_basic();
-  test_waves();
-  test_partial();
-  test_local_order();
-  test_atomics();
-  test_forwarding();
-  test_same_word_queues();
-  test_ecc();
-  test_scrub_vs_store();
-  test_pair_atomicity();
-  test_bulk_ack();
-  test_refusals();
-  test_remote_share();
-  test_random();
-  test_pipe_fp_then_int();
-  test_pipe_held_operand();
-  test_pipe_poison_forward();
-  test_pipe_poison_per_word();
-  test_pipe_same_address_hold();
-  test_pipe_pair_grant();
-  test_pipe_scrub_after_load();
-  test_msg_bulk_ack_order();
-  test_error_count();
-  test_local_write_merge();
-  test_txbar_basic();
-  test_txbar_combine();
-  test_txbar_wake_many();
-  test_txbar_poison();
-  test_local_write_done();
-  test_reset_mid_traffic();
-endtask
+
+`IMD_TARGET_TEST(0, test_sweep)
+`IMD_TARGET_TEST(1, test_basic)
+`IMD_TARGET_TEST(2, test_waves)
+`IMD_TARGET_TEST(3, test_partial)
+`IMD_TARGET_TEST(4, test_local_order)
+`IMD_TARGET_TEST(5, test_atomics)
+`IMD_TARGET_TEST(6, test_forwarding)
+`IMD_TARGET_TEST(7, test_same_word_queues)
+`IMD_TARGET_TEST(8, test_ecc)
+`IMD_TARGET_TEST(9, test_scrub_vs_store)
+`IMD_TARGET_TEST(10, test_pair_atomicity)
+`IMD_TARGET_TEST(11, test_bulk_ack)
+`IMD_TARGET_TEST(12, test_refusals)
+`IMD_TARGET_TEST(13, test_remote_share)
+`IMD_TARGET_TEST(14, test_random)
+`IMD_TARGET_TEST(15, test_pipe_fp_then_int)
+`IMD_TARGET_TEST(16, test_pipe_held_operand)
+`IMD_TARGET_TEST(17, test_pipe_poison_forward)
+`IMD_TARGET_TEST(18, test_pipe_poison_per_word)
+`IMD_TARGET_TEST(19, test_pipe_same_address_hold)
+`IMD_TARGET_TEST(20, test_pipe_pair_grant)
+`IMD_TARGET_TEST(21, test_pipe_scrub_after_load)
+`IMD_TARGET_TEST(22, test_msg_bulk_ack_order)
+`IMD_TARGET_TEST(23, test_error_count)
+`IMD_TARGET_TEST(24, test_local_write_merge)
+`IMD_TARGET_TEST(25, test_txbar_basic)
+`IMD_TARGET_TEST(26, test_txbar_combine)
+`IMD_TARGET_TEST(27, test_txbar_wake_many)
+`IMD_TARGET_TEST(28, test_txbar_poison)
+`IMD_TARGET_TEST(29, test_local_write_done)
+`IMD_TARGET_TEST(30, test_reset_mid_traffic)
+
+localparam int TargetTests = 31;
