@@ -497,6 +497,7 @@ module imd_target_tb;
                ));
         end
         ack_expect.delete(key);
+        ack_epoch.delete(key);
         acks_received[key] = acks_received.exists(key) ? acks_received[key] + 1 : 1;
       end
       if (int'(flit.source) != NodeId) begin
@@ -1024,6 +1025,7 @@ module imd_target_tb;
     outstanding = 0;
     local_expect.delete();
     ack_expect.delete();
+    ack_epoch.delete();
     wake_expect.delete();
     wake_groups.delete();
     ordered_q.delete();
