@@ -27,7 +27,7 @@ CONFIG_GIVEN := $(strip $(foreach v,CLUSTER_SMS SMEM_KIB BANKS TRACKERS FEATURES
   $(filter command line,$(origin $(v)))))
 
 RTL_F := rtl/imd.f
-SHIPPED_BUILDS := default 4sm_64k nofeat 7sm_16b
+SHIPPED_BUILDS := default 4sm_64k 8sm_nofeat 7sm_16b
 VERILATOR ?= verilator
 BUILD_JOBS ?= 2
 VERILATOR_CORE_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique \

@@ -172,7 +172,7 @@ module imd_bulk
 
   always_comb begin
     check_status = StOk;
-    if (!Cfg.mcast && !$onehot0(rank_mask)) begin
+    if (!Cfg.mcast && ((rank_mask & (rank_mask - 1'b1)) != '0)) begin
       check_status = StUnsupported;
     end else if ((rank_mask == '0) || (check_q.bytes == '0) ||
                  (check_q.bytes > 32'(MaxCopyBytes)) || (check_q.source_offset[3:0] != '0) ||

@@ -101,7 +101,7 @@ module imd_router #(
           .push_valid_i(push[port][channel]),
           .push_ready_o(push_ready[port][channel]),
           .push_data_i ('{
-              multi: Multicast && !$onehot(in_dest_i[port]),
+              multi: Multicast && ($countones(in_dest_i[port]) != 1),
               dest: in_dest_i[port],
               flit: in_flit_i[port]
           }),
