@@ -416,6 +416,89 @@ The all-to-all figure depends on the random destinations. An earlier
 build gave a worst SM of 72.1% with the same seed, so the design sits at
 the target and some destination patterns can fall below it.
 
+Formal
+======
+
+SymbiYosys checks the rules that random simulation reaches least often:
+release order, nothing lost or duplicated, and progress within a bound.
+Each property is written twice in ``dv/formal``. The form for the proof
+is one expression over auxiliary state, because Yosys reads no
+implication or sequence, and the concurrent form for Verilator uses
+``|->``, ``|=>`` and ``##``. Both sit in one checker module per unit,
+selected by the ``FORMAL`` define. In simulation the rules that the proof
+assumes about the inputs become assertions on the testbench.
+
+You run every proof and the simulation run with::
+
+    make formal
+
+Each proof prints ``PASS formal-<name>`` or ``FAIL formal-<name>``, and a
+proof that times out or ends undecided fails. ``make formal-<name>`` runs
+one of them, and the logs are in ``build/formal/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 16 22
+
+   * - Property
+     - Module and size
+     - Engine
+     - Result
+   * - A release comes only after every member of the cluster arrived,
+       once per phase, exactly 2 cycles after the last arrival, to every
+       member in the same cycle, and the phase flips with it
+     - ``imd_cbar``, 4 SMs
+     - ``abc pdr``
+     - full proof
+   * - A release completes only after every write, copy and local write
+       that the unit counted before it, in its scope, is acknowledged.
+       An acquire completes only after every earlier load has returned.
+       Every counter equals the writes in flight, so none underflows
+     - ``imd_scope``, 2 SMs, 32 trackers, warps 0 to 3
+     - ``smtbmc bitwuzla``
+     - bounded, depth 10
+   * - Two flits of one source, destination and channel leave on that
+       output and channel, each exactly once and in order. With targets
+       that free every entry at once, a flit leaves within 8 cycles
+     - ``imd_router``, 2 ports, 1 channel, 2 credits per link
+     - ``smtbmc bitwuzla``
+     - bounded, depth 11
+   * - The same router properties
+     - ``imd_router``, 2 ports, 2 channels, 2 credits per link
+     - ``smtbmc bitwuzla``
+     - bounded, depth 9
+
+The router and scope checks are bounded because the output buffers of
+the router (28 entries per output, fixed in the RTL) and the 64-warp
+masks of the scope unit are too large for ``abc pdr`` to finish in the
+time limit. A bounded check only covers traces of its depth from reset,
+so the router's bound of 8 cycles is checked for flits sent in the first
+cycles of a trace.
+
+The harnesses constrain the inputs only as the specification does, and
+each assumption is named in its checker:
+
+* Cluster barrier. A node arrives only while live and once per phase
+  (the cycle of its release already counts as the next phase), a
+  cluster id is launched on all its members at once, and a block keeps
+  its cluster id while live. The proof uses at most four cluster ids,
+  which reaches every partition of four SMs.
+* Scope unit. Acknowledgments arrive only for writes in flight, local
+  writes are performed in acceptance order, counts stay within the
+  trackers, local writes and copies, the L1 handshakes are four-phase,
+  and a warp has one fence outstanding. Acknowledgments carry no
+  identity, so the checker charges each to a write sent after the fence
+  whenever it can, which leaves the most earlier writes in flight.
+* Router. Sources send only with credit and to one output, targets free
+  only entries they hold, and the two tracked flits carry flit values
+  that no other flit uses.
+
+``make formal-faults`` reruns each proof on copies of the RTL with one
+faulty line, listed in ``dv/formal/faults.tsv``, and passes only if
+every proof finds its faults. Among them are a release that does not
+wait for its counters and a release that enters an epoch with writes
+still counted in it, the fault that the litmus tests missed.
+
 Known failures
 ==============
 

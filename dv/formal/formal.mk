@@ -2,7 +2,7 @@
 
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_PROOFS := cbar
+FORMAL_PROOFS := cbar scope router1 router2
 FORMAL_TIMEOUT ?= 240
 
 .PHONY: formal formal-faults formal-sva formal-sva-cbar $(addprefix formal-,$(FORMAL_PROOFS))

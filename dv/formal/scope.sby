@@ -1,0 +1,17 @@
+[options]
+mode bmc
+depth 10
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL imd_pkg.sv imd_scope_count.sv imd_scope.sv imd_scope_check.sv imd_scope_formal.sv --top imd_scope_formal
+prep -top imd_scope_formal
+
+[files]
+../../rtl/imd_pkg.sv
+../../rtl/imd_scope_count.sv
+../../rtl/imd_scope.sv
+imd_scope_check.sv
+imd_scope_formal.sv
