@@ -5,7 +5,7 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_PROOFS := cbar scope router1 router2
 FORMAL_TIMEOUT ?= 240
 
-.PHONY: formal formal-faults formal-sva formal-sva-cbar $(addprefix formal-,$(FORMAL_PROOFS))
+.PHONY: formal formal-faults formal-sva formal-sva-cbar formal-sva-router $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sva
 	@echo "PASS formal"
@@ -67,3 +67,21 @@ formal-sva-cbar: $(SVA_CBAR_SOURCES)
 	  tail -5 $(FORMAL_BUILD)/sva-cbar/run.log; \
 	  if [ $$status -eq 0 ] && ! grep -q -i "assertion failed\|%Error" $(FORMAL_BUILD)/sva-cbar/run.log; then \
 	    echo "PASS formal-sva-cbar"; else echo "FAIL formal-sva-cbar"; exit 1; fi
+
+SVA_ROUTER_SOURCES := $(filter-out dv/router/imd_router_tb.sv,$(ROUTER_SOURCES)) \
+  $(FORMAL_DIR)/imd_router_check.sv $(FORMAL_DIR)/imd_router_bind.sv dv/router/imd_router_tb.sv
+
+formal-sva: formal-sva-router
+
+formal-sva-router: $(SVA_ROUTER_SOURCES)
+	@echo "formal-sva-router: building the router testbench with imd_router_check bound"
+	@mkdir -p $(FORMAL_BUILD)/sva-router
+	@$(VERILATOR) --binary $(VERILATOR_FLAGS) --timescale 1ns/1ps --top-module imd_router_tb \
+	  --Mdir $(FORMAL_BUILD)/sva-router -o Vimd_router_tb $(SVA_ROUTER_SOURCES) \
+	  > $(FORMAL_BUILD)/sva-router/build.log 2>&1 || \
+	  { tail -40 $(FORMAL_BUILD)/sva-router/build.log; echo "FAIL formal-sva-router (build)"; exit 1; }
+	@echo "formal-sva-router: running"
+	@$(FORMAL_BUILD)/sva-router/Vimd_router_tb > $(FORMAL_BUILD)/sva-router/run.log 2>&1; status=$$?; \
+	  tail -5 $(FORMAL_BUILD)/sva-router/run.log; \
+	  if [ $$status -eq 0 ] && ! grep -q -i "assertion failed\|%Error" $(FORMAL_BUILD)/sva-router/run.log; then \
+	    echo "PASS formal-sva-router"; else echo "FAIL formal-sva-router"; exit 1; fi

@@ -7,6 +7,7 @@ module imd_router_check #(
     parameter  int unsigned OutCredits = 8,
     parameter  type         flit_t     = logic,
     parameter  int unsigned Bound      = 24,
+    parameter  bit          Multicast  = 1'b0,
     localparam int unsigned ChannelW   = (Channels > 1) ? $clog2(Channels) : 1
 ) (
     input logic                            clk,
@@ -215,6 +216,8 @@ module imd_router_check #(
   tracked_bound_f :
   assert property (@(posedge clk) !rst_n || !eager_i || tracked_bound);
 `else
+  // Leave multicast routers to their own testbench scoreboard
+  if (!Multicast) begin : g_sim
   sources_legal_m :
   assert property (@(posedge clk) disable iff (!rst_n) sources_legal);
   targets_legal_m :
@@ -229,6 +232,7 @@ module imd_router_check #(
   tracked_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    take_first && eager_i |-> ##[1:Bound] (first_out != '0));
+  end
 `endif
 
 endmodule
