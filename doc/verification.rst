@@ -434,7 +434,10 @@ You run every proof and the simulation run with::
 
 Each proof prints ``PASS formal-<name>`` or ``FAIL formal-<name>``, and a
 proof that times out or ends undecided fails. ``make formal-<name>`` runs
-one of them, and the logs are in ``build/formal/``.
+one of them, and the logs are in ``build/formal/``. ``make formal`` also
+runs ``make formal-sva``, which builds the cluster barrier and router
+testbenches with their checkers bound and runs them. The scope unit's
+checker has its concurrent form too, but no testbench binds it yet.
 
 .. list-table::
    :header-rows: 1
