@@ -37,7 +37,7 @@ VERILATOR_FLAGS := $(VERILATOR_CORE_FLAGS) -CFLAGS -O1
 export ROOT BUILD CONFIG_DEFINES CONFIG_GIVEN RTL_F VERILATOR VERILATOR_FLAGS VERILATOR_CORE_FLAGS \
   CLUSTER_SMS SMEM_KIB BANKS TRACKERS FEATURES BUILD_JOBS
 
-.PHONY: all lint elab test test-units ci model mutants synth pnr clean
+.PHONY: all lint elab test test-units ci model mutants formal synth pnr clean
 
 all: lint test elab
 
@@ -46,6 +46,7 @@ include dv/target/target.mk
 include dv/alu/alu.mk
 include dv/ctrl/ctrl.mk
 include dv/cbar/cbar.mk
+include dv/formal/formal.mk
 include dv/top.mk
 include model/model.mk
 include dv/mutants/mutants.mk
@@ -78,11 +79,12 @@ elab-%:
 	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "$(call ELAB_SCRIPT,$*)" > /dev/null 2>&1 \
 	  && echo "PASS elab-$*" || { tail -20 $(BUILD)/elab/$*.log; echo "FAIL elab-$*"; exit 1; }
 
-test: test-units test-top
+# The top level comes first, because its 16-SM build and runs are the longest chain
+test: test-top test-units
 
 test-units: test-router test-target test-alu test-ctrl test-cbar
 
-# Run the CI stages, keeping on past a failure, and print the time of each. Lint and
+# Run the CI stages, keeping on past a failure, and print the time of each. Lint, formal and
 # elaboration run beside the tests and mutants because their long jobs are single-threaded. Half the jobs
 # go to the tests, because one test job can run two compilers. The 16-SM testbench compiles
 # with more jobs than the others, because its build and tests are the longest chain.
@@ -93,7 +95,7 @@ ci:
 	stage() { name=$$1; shift; begin=$$(date +%s); "$$@" || failed=1; \
 	  echo "ci: stage $$name took $$(( $$(date +%s) - begin )) s"; [ $$failed -eq 0 ]; }; \
 	echo "ci: $(CI_JOBS) jobs ($(JOBS) cores, $(MEM_GB) GB)"; mkdir -p $(BUILD); \
-	stage "lint and elab" $(MAKE) --no-print-directory -k -j$(STATIC_JOBS) lint elab \
+	stage "lint, elab and formal" $(MAKE) --no-print-directory -k -j$(STATIC_JOBS) lint elab formal \
 	  > $(BUILD)/ci-static.log 2>&1 & \
 	static=$$!; \
 	stage test $(MAKE) --no-print-directory -k -j$(TEST_JOBS) test TOP_BUILD_JOBS=$(TEST_JOBS) \

@@ -5,9 +5,9 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_PROOFS := cbar scope router1 router2
 FORMAL_TIMEOUT ?= 240
 
-.PHONY: formal formal-faults formal-sva formal-sva-cbar formal-sva-router $(addprefix formal-,$(FORMAL_PROOFS))
+.PHONY: formal formal-faults $(addprefix formal-,$(FORMAL_PROOFS))
 
-formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sva
+formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-faults
 	@echo "PASS formal"
 
 # Run one proof; a proof that times out or ends unknown fails
@@ -49,39 +49,5 @@ formal-faults:
 	done < $(FORMAL_DIR)/faults.tsv; \
 	exit $$failed
 
-# Build a unit testbench with the bound property modules and run it
-SVA_CBAR_SOURCES := $(filter-out dv/cbar/imd_cbar_tb.sv,$(CBAR_SOURCES)) \
-  $(FORMAL_DIR)/imd_cbar_check.sv dv/cbar/imd_cbar_tb.sv
-
-formal-sva: formal-sva-cbar
-
-formal-sva-cbar: $(SVA_CBAR_SOURCES)
-	@echo "formal-sva-cbar: building the cluster barrier testbench with imd_cbar_check bound"
-	@mkdir -p $(FORMAL_BUILD)/sva-cbar
-	@$(VERILATOR) --binary $(VERILATOR_FLAGS) --timescale 1ns/1ps --top-module imd_cbar_tb \
-	  --Mdir $(FORMAL_BUILD)/sva-cbar -o Vimd_cbar_tb $(SVA_CBAR_SOURCES) \
-	  > $(FORMAL_BUILD)/sva-cbar/build.log 2>&1 || \
-	  { tail -40 $(FORMAL_BUILD)/sva-cbar/build.log; echo "FAIL formal-sva-cbar (build)"; exit 1; }
-	@echo "formal-sva-cbar: running"
-	@$(FORMAL_BUILD)/sva-cbar/Vimd_cbar_tb > $(FORMAL_BUILD)/sva-cbar/run.log 2>&1; status=$$?; \
-	  tail -5 $(FORMAL_BUILD)/sva-cbar/run.log; \
-	  if [ $$status -eq 0 ] && ! grep -q -i "assertion failed\|%Error" $(FORMAL_BUILD)/sva-cbar/run.log; then \
-	    echo "PASS formal-sva-cbar"; else echo "FAIL formal-sva-cbar"; exit 1; fi
-
-SVA_ROUTER_SOURCES := $(filter-out dv/router/imd_router_tb.sv,$(ROUTER_SOURCES)) \
-  $(FORMAL_DIR)/imd_router_check.sv $(FORMAL_DIR)/imd_router_bind.sv dv/router/imd_router_tb.sv
-
-formal-sva: formal-sva-router
-
-formal-sva-router: $(SVA_ROUTER_SOURCES)
-	@echo "formal-sva-router: building the router testbench with imd_router_check bound"
-	@mkdir -p $(FORMAL_BUILD)/sva-router
-	@$(VERILATOR) --binary $(VERILATOR_FLAGS) --timescale 1ns/1ps --top-module imd_router_tb \
-	  --Mdir $(FORMAL_BUILD)/sva-router -o Vimd_router_tb $(SVA_ROUTER_SOURCES) \
-	  > $(FORMAL_BUILD)/sva-router/build.log 2>&1 || \
-	  { tail -40 $(FORMAL_BUILD)/sva-router/build.log; echo "FAIL formal-sva-router (build)"; exit 1; }
-	@echo "formal-sva-router: running"
-	@$(FORMAL_BUILD)/sva-router/Vimd_router_tb > $(FORMAL_BUILD)/sva-router/run.log 2>&1; status=$$?; \
-	  tail -5 $(FORMAL_BUILD)/sva-router/run.log; \
-	  if [ $$status -eq 0 ] && ! grep -q -i "assertion failed\|%Error" $(FORMAL_BUILD)/sva-router/run.log; then \
-	    echo "PASS formal-sva-router"; else echo "FAIL formal-sva-router"; exit 1; fi
+# The same properties as concurrent assertions are bound into the router and cluster-barrier
+# testbenches (ROUTER_SOURCES and CBAR_SOURCES), so make test-router and make test-cbar run them
