@@ -94,6 +94,14 @@ module imd_router_harness #(
   int unsigned                 cycle;
   int                          shortest_latency;
   int unsigned                 saturated_before;
+  logic            [Ports-1:0] directed_mask    [  Ports];
+  int unsigned                 directed_sequence[  Ports];
+  bit                          credit_hold      [  Ports];
+  int unsigned                 credit_pulses    [  Ports];
+  bit                          watching;
+  int unsigned                 watch_port;
+  int unsigned                 watch_source     [       $];
+  int unsigned                 watch_sequence   [       $];
 
   // Draw the next pseudo-random number
   function automatic logic [31:0] draw();
@@ -135,6 +143,9 @@ module imd_router_harness #(
       end
       stall[port] = 0;
       burst_left[port] = 0;
+      directed_mask[port] = '0;
+      credit_hold[port] = 1'b0;
+      credit_pulses[port] = 0;
     end
   endtask
 
@@ -169,24 +180,39 @@ module imd_router_harness #(
     logic        [FlitW+31:0] filler;
     logic        [ FlitW-1:0] bits;
 
-    if (Channels > 1 && pattern == PatternRandom) begin
-      channel = draw_below(Channels);
+    // Send a directed bulk flit as soon as the source holds a credit
+    if (directed_mask[source] != '0) begin
+      channel = Channels - 1;
       if (source_credit[source][channel] == 0) begin
-        channel = Channels - 1 - channel;
+        in_valid[source] <= 1'b0;
+        return;
+      end
+      mask = directed_mask[source];
+      directed_mask[source] = '0;
+      directed_sequence[source] = sequence_number[source];
+      if ($countones(mask) > 1) begin
+        multicasts++;
       end
     end else begin
-      channel = 0;
-    end
-    skip = !force_offer && (!injecting || draw_below(100) >= inject_percent);
-    if (source_credit[source][channel] == 0 || skip) begin
-      in_valid[source] <= 1'b0;
-      return;
-    end
-    dest = next_dest(source);
-    mask = Ports'(1) << dest;
-    if (Multicast && channel == 1 && draw_below(100) < multicast_percent) begin
-      mask = Ports'(draw()) | (Ports'(1) << dest) | (Ports'(1) << ((dest + 1) % Ports));
-      multicasts++;
+      if (Channels > 1 && pattern == PatternRandom) begin
+        channel = draw_below(Channels);
+        if (source_credit[source][channel] == 0) begin
+          channel = Channels - 1 - channel;
+        end
+      end else begin
+        channel = 0;
+      end
+      skip = !force_offer && (!injecting || draw_below(100) >= inject_percent);
+      if (source_credit[source][channel] == 0 || skip) begin
+        in_valid[source] <= 1'b0;
+        return;
+      end
+      dest = next_dest(source);
+      mask = Ports'(1) << dest;
+      if (Multicast && channel == 1 && draw_below(100) < multicast_percent) begin
+        mask = Ports'(draw()) | (Ports'(1) << dest) | (Ports'(1) << ((dest + 1) % Ports));
+        multicasts++;
+      end
     end
     for (int unsigned word = 0; word < FlitW; word += 32) begin
       filler[word+:32] = draw();
@@ -247,6 +273,10 @@ module imd_router_harness #(
         fail($sformatf("output %0d: flit from unknown source %0d", port, source));
         continue;
       end
+      if (watching && port == watch_port) begin
+        watch_source.push_back(source);
+        watch_sequence.push_back(int'(bits[SourceW+:SequenceW]));
+      end
       index = stream(source, port, channel);
       if (expected[index].size() == 0) begin
         fail($sformatf(
@@ -295,9 +325,16 @@ module imd_router_harness #(
         stall[port] = int'(draw_below(40));
       end
       for (int unsigned channel = 0; channel < Channels; channel++) begin
-        if (occupancy[port][channel] > 0 && (consume_all || (stall[port] == 0 && draw_below(
-                100
-            ) < release_percent))) begin
+        if (credit_hold[port] && credit_pulses[port] > 0 && occupancy[port][channel] > 0) begin
+          credit_pulses[port]--;
+          occupancy[port][channel]--;
+          out_credit[port][channel] <= 1'b1;
+        end else if (credit_hold[port]) begin
+          out_credit[port][channel] <= 1'b0;
+        end else if (occupancy[port][channel] > 0 && (consume_all || (stall[port] == 0 &&
+                                                                    draw_below(
+            100
+        ) < release_percent))) begin
           occupancy[port][channel]--;
           out_credit[port][channel] <= 1'b1;
         end else begin
@@ -401,6 +438,151 @@ module imd_router_harness #(
     end
   endtask
 
+  // Send one directed bulk flit and wait until the source has presented it
+  task automatic send_directed(int unsigned source, logic [Ports-1:0] mask);
+    directed_mask[source] = mask;
+    while (directed_mask[source] != '0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic bit all_credits_home(int unsigned source);
+    return source_credit[source][Channels-1] == int'(InDepth);
+  endfunction
+
+  // Fill the bulk channel of one output with its target withholding credit, one flit at a
+  // time, until the output has no room and no filler is left waiting at its input
+  task automatic fill_output(int unsigned filler, int unsigned blocked);
+    bit stuck;
+    credit_hold[blocked] = 1'b1;
+    stuck = 1'b0;
+    for (int count = 0; count < 200 && !stuck; count++) begin
+      send_directed(filler, Ports'(1) << blocked);
+      stuck = 1'b1;
+      for (int step = 0; step < 12 && stuck; step++) begin
+        @(posedge clk);
+        stuck = !all_credits_home(filler);
+      end
+    end
+    if (!stuck) begin
+      fail($sformatf("output %0d kept room for 200 flits with its target stalled", blocked));
+      return;
+    end
+
+    // Free one target entry at a time until the waiting filler moves in
+    for (int pulse = 0; pulse < 8 && !all_credits_home(filler); pulse++) begin
+      credit_pulses[blocked] = 1;
+      repeat (6) @(posedge clk);
+    end
+    if (!all_credits_home(filler)) begin
+      fail($sformatf("filler for output %0d still waits after 8 freed entries", blocked));
+    end
+  endtask
+
+  // Order in which a directed flit reached the watched output, or -1
+  function automatic int arrival_index(int unsigned source);
+    for (int index = 0; index < watch_source.size(); index++) begin
+      if (watch_source[index] == source &&
+          watch_sequence[index] == int'(SequenceW'(directed_sequence[source]))) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Competitors reach a full output a dozen cycles apart, then its target drains. In the first
+  // three arrangements one of three competitors is a multicast, first, second or last to arrive,
+  // and the youngest must be the last through, because room for two goes to the two oldest. In
+  // the fourth, two multicasts overlap on the output and the older must fork first.
+  task automatic credit_order(int unsigned arrangement);
+    int unsigned      inputs     [$];
+    int unsigned      competitors[$];
+    logic [Ports-1:0] masks      [$];
+    int unsigned      blocked;
+    int unsigned      other;
+    int unsigned      third;
+    int               index      [$];
+    bit               arrived;
+
+    // Pick distinct inputs and three outputs
+    for (int unsigned port = 0; port < Ports; port++) begin
+      inputs.push_back(port);
+    end
+    for (int unsigned port = Ports - 1; port > 0; port--) begin
+      int unsigned pick;
+      int unsigned swap;
+      pick = draw_below(port + 1);
+      swap = inputs[port];
+      inputs[port] = inputs[pick];
+      inputs[pick] = swap;
+    end
+    blocked = draw_below(Ports);
+    other = (blocked + 1 + draw_below(Ports - 1)) % Ports;
+    third = (other + 1) % Ports;
+    if (third == blocked) begin
+      third = (third + 1) % Ports;
+    end
+    if (arrangement < 3) begin
+      for (int unsigned k = 0; k < 3; k++) begin
+        competitors.push_back(inputs[k+1]);
+        masks.push_back((k == arrangement) ? ((Ports'(1) << blocked) | (Ports'(1) << other)) :
+                            (Ports'(1) << blocked));
+      end
+    end else begin
+      competitors.push_back(inputs[1]);
+      competitors.push_back(inputs[2]);
+      masks.push_back((Ports'(1) << blocked) | (Ports'(1) << other));
+      masks.push_back((Ports'(1) << blocked) | (Ports'(1) << third));
+    end
+
+    // Fill the output, then send the competitors
+    injecting = 1'b0;
+    consume_all = 1'b0;
+    release_percent = 100;
+    stall_percent = 0;
+    fill_output(inputs[0], blocked);
+    foreach (competitors[k]) begin
+      send_directed(competitors[k], masks[k]);
+      repeat (12) @(posedge clk);
+    end
+
+    // Drain the output and record what leaves it
+    watch_source.delete();
+    watch_sequence.delete();
+    watch_port = blocked;
+    watching = 1'b1;
+    credit_hold[blocked] = 1'b0;
+    arrived = 1'b0;
+    for (int step = 0; step < 400 && !arrived; step++) begin
+      @(posedge clk);
+      arrived = 1'b1;
+      foreach (competitors[k]) begin
+        arrived &= (arrival_index(competitors[k]) >= 0);
+      end
+    end
+    watching = 1'b0;
+    foreach (competitors[k]) begin
+      index.push_back(arrival_index(competitors[k]));
+    end
+    if (!arrived) begin
+      fail($sformatf("credit order %0d: competitors for output %0d did not all arrive",
+                     arrangement, blocked));
+    end else if (arrangement < 3 && (index[2] < index[0] || index[2] < index[1])) begin
+      fail($sformatf({"credit order %0d: output %0d took inputs %0d, %0d, %0d (multicast %0d) ",
+                      "waiting in that order, and passed them as %0d, %0d, %0d, so the youngest ",
+                      "was not last"}, arrangement, blocked, competitors[0], competitors[1],
+                     competitors[2], competitors[arrangement], index[0], index[1], index[2]));
+    end else if (arrangement == 3 && index[1] < index[0]) begin
+      fail($sformatf({"credit order 3: output %0d passed the younger overlapping multicast ",
+                      "from input %0d before the older from input %0d"}, blocked,
+                     competitors[1], competitors[0]));
+    end else begin
+      $display("[router %0dx%0d] credit order %0d: output %0d passed inputs %p at %p", Ports,
+               Channels, arrangement, blocked, competitors, index);
+    end
+    drain($sformatf("credit order %0d", arrangement));
+  endtask
+
   initial begin
     string       name;
     real         uniform_rate;
@@ -426,6 +608,8 @@ module imd_router_harness #(
     stall_percent = 0;
     multicast_percent = 0;
     multicasts = 0;
+    watching = 1'b0;
+    watch_port = 0;
     rst_n = 1'b0;
     in_valid = '0;
     in_channel = '0;
@@ -492,6 +676,12 @@ module imd_router_harness #(
       pulse_reset(1'b1);
       run_random(800, 90, 50, 1);
       drain("reset in mid-multicast");
+
+      // Freed credit order between unicast and multicast flits
+      $display("[%s] freed output credits go to the oldest waiting flit", name);
+      for (int unsigned round = 0; round < 8; round++) begin
+        credit_order(round % 4);
+      end
       multicast_percent = 0;
       $display("[%s] %0d multicast flits sent", name, multicasts);
       if (multicasts == 0) begin

@@ -649,13 +649,35 @@ endfunction
 // Push every thread at its start cycle, then wait until every step is done
 task automatic litmus_execute(ref litmus_step_t steps[$], input int unsigned sms[$],
                               input int unsigned delays[$], input longint limit);
-  int unsigned last = 0;
-  foreach (delays[t]) if (delays[t] > last) last = delays[t];
-  for (int c = 0; c <= int'(last); c++) begin
+  int resume[$];
+  int gate[$];
+  foreach (sms[t]) begin
+    resume.push_back(-1);
+    gate.push_back(-1);
+  end
+  for (int c = 0; ; c++) begin
+    bit pending = 1'b0;
     foreach (sms[t]) begin
-      if (delays[t] != c) continue;
-      litmus_noise(sms[t]);
-      foreach (steps[s]) begin
+      if (delays[t] == c) begin
+        litmus_noise(sms[t]);
+        resume[t] = 0;
+      end
+      if (resume[t] < 0) begin
+        pending = 1'b1;
+        continue;
+      end
+
+      // Present a step behind a local write only once the local port has taken the write,
+      // because the SM keeps program order across its two ports
+      if (gate[t] >= 0) begin
+        if (steps[gate[t]].index >= int'(order_lrec[sms[t]].size())) begin
+          pending = 1'b1;
+          continue;
+        end
+        gate[t] = -1;
+      end
+      for (int s = resume[t]; s < int'(steps.size()); s++) begin
+        resume[t] = s + 1;
         if (steps[s].thread != t) continue;
         if (steps[s].local_port) begin
           lmem_req_t req = '0;
@@ -665,10 +687,17 @@ task automatic litmus_execute(ref litmus_step_t steps[$], input int unsigned sms
           req.byte_en[0] = 4'hf;
           req.data[0] = steps[s].value;
           steps[s].index = order_lpush(sms[t], req);
-        end else begin
-          steps[s].index = order_push(sms[t], step_instr(steps[s]), steps[s].claim);
+          gate[t] = s;
+          break;
         end
+        steps[s].index = order_push(sms[t], step_instr(steps[s]), steps[s].claim);
       end
+      if (gate[t] >= 0 || resume[t] < int'(steps.size())) pending = 1'b1;
+    end
+    if (!pending) break;
+    if (c > limit) begin
+      tb_error($sformatf("litmus steps not presented within %0d cycles", limit));
+      break;
     end
     @(posedge clk);
   end
@@ -778,6 +807,89 @@ function automatic void litmus_words(imd_order_check check, int unsigned members
   end
 endfunction
 
+// Held runs: the data write waits at its home behind local traffic while the flag or the
+// barrier takes a free path, so a release or barrier that does not wait for it is seen
+localparam int unsigned HoldFloodWarps = 300;
+localparam int unsigned HoldConflictWarps = 8;
+
+typedef struct {
+  int unsigned gap_min;
+  int unsigned gap_max;
+  int unsigned rsp_ready_pct;
+} lmem_knobs_t;
+
+// Last 512 bytes of the local area, which only the deficit loads read
+function automatic int unsigned hold_block_word();
+  return (Sms + 1) * RegionBytes / 4 - 128;
+endfunction
+
+// Flood every bank of each home from its own local port at a remote share of 0
+task automatic hold_start(input int unsigned members[$], input int unsigned homes[$],
+                          ref lmem_knobs_t saved[$]);
+  int load_index[$];
+  int unsigned load_sm[$];
+  saved.delete();
+
+  // Drive each home's deficit down with 512 bytes of remote loads, because at a share of 0 the
+  // arbiter still owes remote traffic a sixteenth of a bank cycle for every cycle it waits
+  foreach (homes[h]) begin
+    int unsigned others[$];
+    instr_t in = '0;
+    others.delete();
+    foreach (members[m]) if (members[m] != homes[h]) others.push_back(members[m]);
+    others.shuffle();
+    in.op = OpLoad;
+    in.size = 3'd4;
+    in.warp = WarpW'(9 + h);
+    in.active = '1;
+    for (int l = 0; l < Lanes; l++) begin
+      in.lane_addr[l] = cluster_addr(order_rank_of(homes[h]), 4 * hold_block_word() + 16 * l);
+    end
+    load_sm.push_back(others[0]);
+    load_index.push_back(order_push(others[0], in));
+  end
+  foreach (load_index[i]) order_wait(load_sm[i], load_index[i], 3000, "deficit load");
+
+  // Queue whole-bank writes back to back, clear of the deficit loads' block
+  foreach (homes[h]) begin
+    int unsigned sm = homes[h];
+    lmem_knobs_t knobs;
+    knobs.gap_min = lmem_gap_min[sm];
+    knobs.gap_max = lmem_gap_max[sm];
+    knobs.rsp_ready_pct = lmem_rsp_ready_pct[sm];
+    saved.push_back(knobs);
+    lmem_gap_min[sm] = 0;
+    lmem_gap_max[sm] = 0;
+    lmem_rsp_ready_pct[sm] = 100;
+    for (int i = 0; i < int'(HoldFloodWarps); i++) begin
+      void'(order_lpush(sm, bank_sweep_local(Sms * RegionBytes / 4 + 32 * $urandom_range(
+                        RegionBytes / 128 - 5), 1'b1)));
+    end
+  end
+  repeat (8) @(posedge clk);
+endtask
+
+function automatic void hold_end(int unsigned homes[$], lmem_knobs_t saved[$]);
+  foreach (homes[h]) begin
+    lmem_gap_min[homes[h]] = saved[h].gap_min;
+    lmem_gap_max[homes[h]] = saved[h].gap_max;
+    lmem_rsp_ready_pct[homes[h]] = saved[h].rsp_ready_pct;
+  end
+endfunction
+
+// Queue local warps that each take 32 cycles on one bank other than the data word's, so a local
+// write queued behind them waits while its own bank stays free for remote loads
+function automatic void hold_conflicts(int unsigned sm, int unsigned word);
+  int unsigned bank = (word + 1 + $urandom_range(Cfg.banks - 2)) % Cfg.banks;
+  for (int i = 0; i < int'(HoldConflictWarps); i++) begin
+    lmem_req_t req = bank_sweep_local(0, $urandom_range(1));
+    for (int l = 0; l < Lanes; l++) begin
+      req.word[l] = WordOffsetW'(Sms * RegionBytes / 4 + bank + Cfg.banks * (i + l));
+    end
+    void'(order_lpush(sm, req));
+  end
+endfunction
+
 typedef enum int {
   ShapeMp,
   ShapeSb,
@@ -787,7 +899,8 @@ typedef enum int {
 } litmus_shape_e;
 
 // Build one run of a shape on one cluster; threads map onto members, two to an SM if needed
-task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int unsigned run);
+task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int unsigned run,
+                          bit hold = 1'b0);
   imd_order_check check = new();
   litmus_step_t steps[$];
   int unsigned sms[$];
@@ -804,6 +917,8 @@ task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int uns
   bit split = $urandom_range(1);
   string shape_name;
   string outcome;
+  int unsigned homes[$];
+  lmem_knobs_t saved[$];
 
   // Threads on distinct members where the cluster allows
   for (int r = 0; r < size; r++) ranks.push_back(r);
@@ -817,6 +932,15 @@ task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int uns
   case (shape)
     ShapeMp: begin
       shape_name = "message passing";
+
+      // Hold x at the reader's own memory, which it loads past the held store
+      if (hold) begin
+        x_rank = order_rank_of(sms[1]);
+        y_rank = (x_rank + 1 + $urandom_range(size - 2)) % size;
+        homes.push_back(sms[1]);
+        delays[0] = $urandom_range(10);
+        delays[1] = delays[0] + $urandom_range(90, 15);
+      end
       steps.push_back(step(0, OpStore, 1, "", x_rank, x, stamp | 1));
       steps.push_back(step(0, OpFenceRel, 1, "rel"));
       steps.push_back(step(0, OpStore, 1, "", y_rank, y, stamp | 2));
@@ -826,6 +950,16 @@ task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int uns
     end
     ShapeSb: begin
       shape_name = "store buffering";
+
+      // Hold each store at the other thread's memory, which that thread then loads
+      if (hold) begin
+        x_rank = order_rank_of(sms[1]);
+        y_rank = order_rank_of(sms[0]);
+        homes.push_back(sms[1]);
+        homes.push_back(sms[0]);
+        delays[0] = $urandom_range(20);
+        delays[1] = $urandom_range(20);
+      end
       steps.push_back(step(0, OpStore, 1, "", x_rank, x, stamp | 1));
       steps.push_back(step(0, OpFenceRel, 1, "rel"));
       steps.push_back(step(0, OpLoad, 1, "A.y", y_rank, y));
@@ -850,6 +984,17 @@ task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int uns
       bit local_data = $urandom_range(1);
       shape_name = "data through cbar";
       if (local_data) x_rank = node[sms[0]].rank;
+
+      // Hold a local write behind bank conflicts, or a remote one at the reader's memory
+      if (hold) begin
+        if (local_data) begin
+          hold_conflicts(sms[0], x / 4);
+        end else begin
+          x_rank = order_rank_of(sms[1]);
+          homes.push_back(sms[1]);
+        end
+        foreach (delays[t]) delays[t] = $urandom_range(20);
+      end
       steps.push_back(step(0, OpStore, 1, "", x_rank, x, stamp | 1));
       steps[$].local_port = local_data;
       for (int t = 0; t < int'(threads); t++) begin
@@ -879,6 +1024,14 @@ task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int uns
         index = order_lpush(sms[1], init);
         order_lwait(sms[1], index, 2000, "barrier initialization");
       end
+
+      // Hold the counted store at the waiter's memory
+      if (hold) begin
+        homes.push_back(sms[1]);
+        hold_start(members, homes, saved);
+        delays[0] = $urandom_range(10);
+        delays[1] = $urandom_range(40);
+      end
       steps.push_back(step(0, OpStore, 1, "", x_rank, x, stamp | 1));
       steps[$].txbar_en = 1'b1;
       steps[$].txbar = bar;
@@ -887,6 +1040,7 @@ task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int uns
       steps.push_back(step(1, OpLoad, 2, "x", x_rank, x));
       litmus_words(check, members, steps);
       litmus_execute(steps, sms, delays, 3000);
+      hold_end(homes, saved);
       outcome = litmus_events(check, members, steps, sms);
       litmus_judge(check, outcome, 1'b0, shape_name, run);
       foreach (steps[s]) begin
@@ -901,17 +1055,21 @@ task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int uns
       return;
     end
   endcase
+  if (homes.size() != 0) hold_start(members, homes, saved);
   litmus_words(check, members, steps);
   litmus_execute(steps, sms, delays, 3000);
+  hold_end(homes, saved);
   outcome = litmus_events(check, members, steps, sms);
   litmus_judge(check, outcome, 1'b0, shape_name, run);
 endtask
 
 // Run a shape on every cluster at once, a few hundred times in all
 task automatic run_litmus(litmus_shape_e shape, string shape_name, string forbidden[$],
-                          bit needs_variety);
+                          bit needs_variety, bit holds = 1'b1);
   int unsigned runs = 300;
   int unsigned done = 0;
+  int unsigned batches = 0;
+  int unsigned held = 0;
   int unsigned size = litmus_size();
   void'($value$plusargs("runs=%d", runs));
   launch_groups(size, 1);
@@ -922,18 +1080,28 @@ task automatic run_litmus(litmus_shape_e shape, string shape_name, string forbid
   order_start();
   while (done < runs) begin
     int unsigned batch = litmus_clusters.size();
+    bit hold = holds && (batches % 3 == 2);
+
+    // Hold every third batch at a remote share of 0
+    if (hold) apb_write(RegRemoteShare, 0);
     for (int c = 0; c < int'(batch); c++) begin
       automatic int unsigned members[$] = litmus_clusters[c];
       automatic int unsigned run = done + c;
       fork
-        litmus_run(shape, members, run);
+        litmus_run(shape, members, run, hold);
       join_none
     end
     wait fork;
+    if (hold) begin
+      apb_write(RegRemoteShare, 4);
+      held += batch;
+    end
+    batches++;
     done += batch;
     if (done % 50 < batch) tb_note($sformatf("%s: %0d runs done", shape_name, done));
     if (errors > MaxErrors) break;
   end
+  if (holds) tb_note($sformatf("%s: %0d of %0d runs held the data write", shape_name, held, done));
   litmus_report(shape_name, done, needs_variety);
   wait_idle(20000);
   order_active = 1'b0;
@@ -949,7 +1117,7 @@ task automatic test_order_sb();
 endtask
 
 task automatic test_order_iriw();
-  run_litmus(ShapeIriw, "IRIW", '{"C.x=1 C.y=0 D.y=1 D.x=0"}, 1'b1);
+  run_litmus(ShapeIriw, "IRIW", '{"C.x=1 C.y=0 D.y=1 D.x=0"}, 1'b1, 1'b0);
 endtask
 
 task automatic test_order_cbar();
