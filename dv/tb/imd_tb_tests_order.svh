@@ -807,75 +807,53 @@ function automatic void litmus_words(imd_order_check check, int unsigned members
   end
 endfunction
 
-// Held runs: the data write waits at its home behind local traffic while the flag or the
+// Held runs: the data write waits at its home behind other traffic while the flag or the
 // barrier takes a free path, so a release or barrier that does not wait for it is seen
-localparam int unsigned HoldFloodWarps = 300;
+localparam int unsigned HoldAtomics = 8;
 localparam int unsigned HoldConflictWarps = 8;
 
-typedef struct {
-  int unsigned gap_min;
-  int unsigned gap_max;
-  int unsigned rsp_ready_pct;
-} lmem_knobs_t;
-
-// Last 512 bytes of the local area, which only the deficit loads read
-function automatic int unsigned hold_block_word();
-  return (Sms + 1) * RegionBytes / 4 - 128;
+// Last 512 bytes of the local area, one 128-byte block for each member that congests a home
+function automatic int unsigned hold_block_word(int unsigned block);
+  return (Sms + 1) * RegionBytes / 4 - 128 + 32 * block;
 endfunction
 
-// Flood every bank of each home from its own local port at a remote share of 0
+// Fill each home's ordered queue from the members that run no thread of the shape. Every
+// instruction adds 1 to 32 words, which takes 32 cycles of the home's atomic unit, so a store
+// queued behind them waits several hundred cycles while the home's own loads go past it.
 task automatic hold_start(input int unsigned members[$], input int unsigned homes[$],
-                          ref lmem_knobs_t saved[$]);
-  int load_index[$];
-  int unsigned load_sm[$];
-  saved.delete();
-
-  // Drive each home's deficit down with 512 bytes of remote loads, because at a share of 0 the
-  // arbiter still owes remote traffic a sixteenth of a bank cycle for every cycle it waits
-  foreach (homes[h]) begin
-    int unsigned others[$];
-    instr_t in = '0;
-    others.delete();
-    foreach (members[m]) if (members[m] != homes[h]) others.push_back(members[m]);
-    others.shuffle();
-    in.op = OpLoad;
-    in.size = 3'd4;
-    in.warp = WarpW'(9 + h);
-    in.active = '1;
-    for (int l = 0; l < Lanes; l++) begin
-      in.lane_addr[l] = cluster_addr(order_rank_of(homes[h]), 4 * hold_block_word() + 16 * l);
+                          input int unsigned busy[$], ref int unsigned hold_sm[$],
+                          ref int hold_index[$]);
+  int unsigned block = 0;
+  hold_sm.delete();
+  hold_index.delete();
+  foreach (members[m]) begin
+    bit skip = 1'b0;
+    foreach (busy[b]) if (busy[b] == members[m]) skip = 1'b1;
+    if (skip) continue;
+    for (int i = 0; i < int'(HoldAtomics); i++) begin
+      foreach (homes[h]) begin
+        instr_t in = '0;
+        in.op = OpAtomic;
+        in.amo = AmoAdd;
+        in.size = 3'd2;
+        in.warp = WarpW'(16 + i * homes.size() + h);
+        in.active = '1;
+        for (int l = 0; l < Lanes; l++) begin
+          in.lane_addr[l] = cluster_addr(order_rank_of(homes[h]), 4 * (hold_block_word(block) + l));
+          in.data[0][l] = 32'(l + 1);
+        end
+        hold_sm.push_back(members[m]);
+        hold_index.push_back(order_push(members[m], in));
+      end
     end
-    load_sm.push_back(others[0]);
-    load_index.push_back(order_push(others[0], in));
+    block++;
   end
-  foreach (load_index[i]) order_wait(load_sm[i], load_index[i], 3000, "deficit load");
-
-  // Queue whole-bank writes back to back, clear of the deficit loads' block
-  foreach (homes[h]) begin
-    int unsigned sm = homes[h];
-    lmem_knobs_t knobs;
-    knobs.gap_min = lmem_gap_min[sm];
-    knobs.gap_max = lmem_gap_max[sm];
-    knobs.rsp_ready_pct = lmem_rsp_ready_pct[sm];
-    saved.push_back(knobs);
-    lmem_gap_min[sm] = 0;
-    lmem_gap_max[sm] = 0;
-    lmem_rsp_ready_pct[sm] = 100;
-    for (int i = 0; i < int'(HoldFloodWarps); i++) begin
-      void'(order_lpush(sm, bank_sweep_local(Sms * RegionBytes / 4 + 32 * $urandom_range(
-                        RegionBytes / 128 - 5), 1'b1)));
-    end
-  end
-  repeat (8) @(posedge clk);
+  repeat (40) @(posedge clk);
 endtask
 
-function automatic void hold_end(int unsigned homes[$], lmem_knobs_t saved[$]);
-  foreach (homes[h]) begin
-    lmem_gap_min[homes[h]] = saved[h].gap_min;
-    lmem_gap_max[homes[h]] = saved[h].gap_max;
-    lmem_rsp_ready_pct[homes[h]] = saved[h].rsp_ready_pct;
-  end
-endfunction
+task automatic hold_end(int unsigned hold_sm[$], int hold_index[$]);
+  foreach (hold_index[i]) order_wait(hold_sm[i], hold_index[i], 5000, "congesting atomic");
+endtask
 
 // Queue local warps that each take 32 cycles on one bank other than the data word's, so a local
 // write queued behind them waits while its own bank stays free for remote loads
@@ -918,7 +896,8 @@ task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int uns
   string shape_name;
   string outcome;
   int unsigned homes[$];
-  lmem_knobs_t saved[$];
+  int unsigned hold_sm[$];
+  int hold_index[$];
 
   // Threads on distinct members where the cluster allows
   for (int r = 0; r < size; r++) ranks.push_back(r);
@@ -939,7 +918,7 @@ task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int uns
         y_rank = (x_rank + 1 + $urandom_range(size - 2)) % size;
         homes.push_back(sms[1]);
         delays[0] = $urandom_range(10);
-        delays[1] = delays[0] + $urandom_range(90, 15);
+        delays[1] = delays[0] + $urandom_range(160, 30);
       end
       steps.push_back(step(0, OpStore, 1, "", x_rank, x, stamp | 1));
       steps.push_back(step(0, OpFenceRel, 1, "rel"));
@@ -1028,7 +1007,7 @@ task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int uns
       // Hold the counted store at the waiter's memory
       if (hold) begin
         homes.push_back(sms[1]);
-        hold_start(members, homes, saved);
+        hold_start(members, homes, sms[0:1], hold_sm, hold_index);
         delays[0] = $urandom_range(10);
         delays[1] = $urandom_range(40);
       end
@@ -1040,7 +1019,7 @@ task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int uns
       steps.push_back(step(1, OpLoad, 2, "x", x_rank, x));
       litmus_words(check, members, steps);
       litmus_execute(steps, sms, delays, 3000);
-      hold_end(homes, saved);
+      hold_end(hold_sm, hold_index);
       outcome = litmus_events(check, members, steps, sms);
       litmus_judge(check, outcome, 1'b0, shape_name, run);
       foreach (steps[s]) begin
@@ -1055,10 +1034,10 @@ task automatic litmus_run(litmus_shape_e shape, int unsigned members[$], int uns
       return;
     end
   endcase
-  if (homes.size() != 0) hold_start(members, homes, saved);
+  if (homes.size() != 0) hold_start(members, homes, sms[0:1], hold_sm, hold_index);
   litmus_words(check, members, steps);
   litmus_execute(steps, sms, delays, 3000);
-  hold_end(homes, saved);
+  hold_end(hold_sm, hold_index);
   outcome = litmus_events(check, members, steps, sms);
   litmus_judge(check, outcome, 1'b0, shape_name, run);
 endtask
@@ -1082,8 +1061,7 @@ task automatic run_litmus(litmus_shape_e shape, string shape_name, string forbid
     int unsigned batch = litmus_clusters.size();
     bit hold = holds && (batches % 3 == 2);
 
-    // Hold every third batch at a remote share of 0
-    if (hold) apb_write(RegRemoteShare, 0);
+    // Hold the data write in every third batch
     for (int c = 0; c < int'(batch); c++) begin
       automatic int unsigned members[$] = litmus_clusters[c];
       automatic int unsigned run = done + c;
@@ -1092,10 +1070,7 @@ task automatic run_litmus(litmus_shape_e shape, string shape_name, string forbid
       join_none
     end
     wait fork;
-    if (hold) begin
-      apb_write(RegRemoteShare, 4);
-      held += batch;
-    end
+    if (hold) held += batch;
     batches++;
     done += batch;
     if (done % 50 < batch) tb_note($sformatf("%s: %0d runs done", shape_name, done));
