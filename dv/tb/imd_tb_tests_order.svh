@@ -818,7 +818,7 @@ function automatic int unsigned hold_block_word(int unsigned block);
 endfunction
 
 // Fill each home's ordered queue from the members that run no thread of the shape. Every
-// instruction adds 1 to 32 words, which takes 32 cycles of the home's atomic unit, so a store
+// instruction is an add on 32 words, which takes 32 cycles of the home's atomic unit, so a store
 // queued behind them waits several hundred cycles while the home's own loads go past it.
 task automatic hold_start(input int unsigned members[$], input int unsigned homes[$],
                           input int unsigned busy[$], ref int unsigned hold_sm[$],
