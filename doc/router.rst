@@ -335,6 +335,12 @@ channel against starved targets, and finally with a reset in
 mid-multicast. Each phase ends with a drain, which fails on a deadlock as
 well as on a lost flit.
 
+The multicast configurations then fill one output's bulk channel while
+its target withholds credit and let three flits wait for it, one of them
+a multicast that arrives first, second or last. Room for two goes to the
+two oldest, so the youngest must leave last. Two multicasts that overlap
+on the output must pass in the order they arrived.
+
 The scoreboard keeps the flits sent on each source, destination and
 channel, and a multicast flit is expected once on every output of its
 mask, and checks every flit that arrives against the oldest one of its

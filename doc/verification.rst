@@ -273,7 +273,10 @@ Synchronization, copies and exit
      - Message passing, store buffering, IRIW and data through a barrier
        (with ``txbar`` and with ``cbar``), 300 runs each with random
        delays, local traffic and backpressure, and a histogram of the
-       outcomes
+       outcomes. Every third batch holds the data write at its home behind
+       atomics from the other members, or a local write behind bank
+       conflicts, so a release or barrier that does not wait for the write
+       is seen
      - ``order_mp``, ``order_sb``, ``order_iriw``, ``order_txbar``,
        ``order_cbar``
    * - Fences
