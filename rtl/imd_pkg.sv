@@ -305,8 +305,9 @@ package imd_pkg;
   } err_kind_e;
 
   // Error report from a unit to the log: extra counts the errors of the same cycle that were not
-  // reported, and extra_ce the corrected ECC errors among them
-  localparam int unsigned ErrExtraW = 4;
+  // reported, and extra_ce the corrected ECC errors among them. The width holds a target's worst
+  // cycle (every bank of a read, two atomic words and four refusals) without saturating.
+  localparam int unsigned ErrExtraW = 6;
 
   typedef struct packed {
     logic                 valid;

@@ -227,12 +227,15 @@ module imd_target
   logic         [               Banks-1:0]                             bank_uncorrectable;
   logic         [               Banks-1:0][           31:0]            bank_clean;
   logic         [      $clog2(2*Banks+1)-1:0]                          read_errors;
+  logic         [      $clog2(2*Banks+1)-1:0]                          read_corrected;
+  logic         [               Banks-1:0]                             bank_corrected;
 
   // Errors
   err_event_t                                                          read_uncorrectable_event;
   err_event_t                                                          read_corrected_event;
   err_event_t                                                          chosen_event;
   int unsigned                                                         event_count;
+  int unsigned                                                         corrected_count;
 
   assign init_done_o = init_done;
 
@@ -693,7 +696,9 @@ module imd_target
       .uncorrectable_o(read_uncorrectable_event),
       .corrected_o(read_corrected_event),
       .scrub_word_o(scrub_push_word),
-      .read_errors_o(read_errors)
+      .read_errors_o(read_errors),
+      .read_corrected_o(read_corrected),
+      .bank_corrected_o(bank_corrected)
   );
 
   assign scrub_push = read_corrected_event.valid && scrub_push_ready;
@@ -725,20 +730,30 @@ module imd_target
         int'(flit_reject[OwnQueue].valid) + int'(warp_reject.valid);
   end
 
+  // Count the corrected words of the cycle. An uncorrectable atomic event with a second faulty
+  // word does not say whether that word was corrected, so the decoder flags of its two banks are
+  // read instead, because both words came from memory.
+  always_comb begin
+    corrected_count = int'(read_corrected);
+    if (atomic_event.valid && atomic_event.kind == ErrCorrected) begin
+      corrected_count += 1 + int'(atomic_event.second);
+    end else if (atomic_event.valid && atomic_event.second) begin
+      corrected_count += $countones(bank_corrected[{correct_stage.pair[BankW-2:0], 1'b0}+:2]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_o <= '0;
     end else begin
-      err_o        <= '0;
-      err_o.valid  <= chosen_event.valid;
-      err_o.kind   <= chosen_event.kind;
-      err_o.source <= chosen_event.source;
-      err_o.offset <= chosen_event.offset;
-      if (event_count > ErrExtraMax) begin
-        err_o.extra <= 4'(ErrExtraMax);
-      end else if (event_count > 1) begin
-        err_o.extra <= 4'(event_count - 1);
-      end
+      err_o          <= '0;
+      err_o.valid    <= chosen_event.valid;
+      err_o.kind     <= chosen_event.kind;
+      err_o.source   <= chosen_event.source;
+      err_o.offset   <= chosen_event.offset;
+      err_o.extra    <= chosen_event.valid ? ErrExtraW'(event_count - 1) : '0;
+      err_o.extra_ce <= chosen_event.valid ?
+          ErrExtraW'(corrected_count - int'(chosen_event.kind == ErrCorrected)) : '0;
     end
   end
 
@@ -847,6 +862,12 @@ module imd_target
   ));
   extra_only_with_report_a :
   assert property (@(posedge clk) disable iff (!rst_n) err_o.extra != '0 |-> err_o.valid);
+  extra_fits_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chosen_event.valid |-> event_count <= 2 ** ErrExtraW
+                                          && corrected_count <= event_count);
+  corrected_within_extra_a :
+  assert property (@(posedge clk) disable iff (!rst_n) err_o.extra_ce <= err_o.extra);
   response_slot_reserved_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    flit_pop[OrderedQueue] |-> flit_slot_ready[OrderedQueue]);

@@ -31,7 +31,10 @@ module imd_target_banks
     output err_event_t                            uncorrectable_o,
     output err_event_t                            corrected_o,
     output logic        [WordOffsetW-1:0]         scrub_word_o,
-    output logic        [  ErrorsW-1:0]           read_errors_o
+    output logic        [  ErrorsW-1:0]           read_errors_o,
+    output logic        [  ErrorsW-1:0]           read_corrected_o,
+    // Corrected words of every bank, whichever read it was
+    output logic        [    Banks-1:0]           bank_corrected_o
 );
 
   localparam int unsigned Rows = bank_rows(Cfg);
@@ -190,6 +193,8 @@ module imd_target_banks
 
   assign read_errors_o = ErrorsW'($countones(plain_read_q & poison_o))
                          + ErrorsW'($countones(plain_read_q & bank_corrected));
+  assign read_corrected_o = ErrorsW'($countones(plain_read_q & bank_corrected));
+  assign bank_corrected_o = bank_corrected;
 
 `ifndef SYNTHESIS
   no_port_during_sweep_a :

@@ -106,8 +106,6 @@ package imd_target_pkg;
     logic [OffsetW-1:0] offset;
   } err_event_t;
 
-  localparam int unsigned ErrExtraMax = 15;
-
   // Kinds of entries in the local queue, in acceptance order
   typedef enum logic [1:0] {
     LocalWarp = 2'd0,
