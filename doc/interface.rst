@@ -1578,7 +1578,9 @@ same with ``l1_inv_req_o`` and ``l1_inv_ack_i`` after its loads have
 returned. One handshake serves every fence of a batch. Block and cluster
 scope never raise either request.
 
-``exit_status_o`` shows the status that the next release would report.
+Apart from the time between an exit and the next launch (see `Block
+exit`_), ``exit_status_o`` shows the status that the next release would
+report.
 
 Cluster barrier
 ---------------
@@ -1790,6 +1792,16 @@ cycle the hold begins is still waited for.
 ``exit_status_o`` is ``StOk``, or the status of the first posted error
 not yet reported by a release. It is valid while ``exit_ack_o`` is high.
 ``exit_ack_o`` falls in the cycle after ``exit_req_i`` falls.
+
+The exit reports that status, so the next block does not see it again.
+When the block leaves the live state, ``exit_status_o`` keeps the
+exit's status until the SM is launched again, and the status that the
+next release will report starts again from ``StOk``. A posted failure of
+an access made after the exit and before the next launch is therefore
+reported by the first release of the next block, as is one made before
+the first launch after reset. If the SM is launched again while
+``exit_ack_o`` is still high, ``exit_status_o`` changes at the launch, so
+you must read it before that.
 
 Several SMs may exit at once, each on its own. An SM that requests exit
 while it is not live passes through the same steps and is acknowledged.

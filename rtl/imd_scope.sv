@@ -235,6 +235,10 @@ module imd_scope
   logic                   rel_left;
   status_e                rel_status;
   status_e                posted_status;
+  status_e                exit_status;
+  logic                   exit_shown;
+  logic                   live_q;
+  logic                   teardown;
   logic                   rel_flip;
   logic                   rel_drained;
   logic                   rel_emit;
@@ -266,9 +270,12 @@ module imd_scope
       epoch              <= 1'b0;
       l1_drain_req_o     <= 1'b0;
     end else begin
-      // Keep the first posted error until a release reports it
+      // Keep the first posted error until a release or the exit reports it
       if (posted_fail_i && (posted_status == StOk)) begin
         posted_status <= posted_fail_status_i;
+      end
+      if (teardown) begin
+        posted_status <= posted_fail_i ? posted_fail_status_i : StOk;
       end
 
       // Collect releases until the next flip
@@ -329,7 +336,32 @@ module imd_scope
     end
   end
 
-  assign posted_status_o = posted_status;
+  // Find the teardown of the block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= node_cfg_i.live;
+    end
+  end
+
+  assign teardown = live_q && !node_cfg_i.live;
+
+  // Show the status the exit reported until the next launch, while failures of accesses made
+  // in between already collect for the next block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_status <= StOk;
+      exit_shown  <= 1'b0;
+    end else if (teardown) begin
+      exit_status <= posted_status;
+      exit_shown  <= 1'b1;
+    end else if (node_cfg_i.live) begin
+      exit_shown <= 1'b0;
+    end
+  end
+
+  assign posted_status_o = exit_shown ? exit_status : posted_status;
 
   // ---------------------------------------------------------------------------
   // Acquires and released barrier waits
@@ -594,6 +626,8 @@ module imd_scope
   ));
   arrive_one_cycle_a :
   assert property (@(posedge clk) disable iff (!rst_n) cbar_arrive_o |=> !cbar_arrive_o);
+  no_fence_at_teardown_a :
+  assert property (@(posedge clk) disable iff (!rst_n) teardown |-> rel_state == RelIdle);
 `endif
 
 endmodule
