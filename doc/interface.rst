@@ -1725,7 +1725,11 @@ and a failed check completes the copy with that status.
      - The source or destination range, or the barrier, runs past
        ``SMEM_KIB`` KiB
 
-Each node runs up to 8 copies at once. A ninth waits at the issue port.
+Each node runs up to 8 copies at once. A copy counts from the
+acceptance of its command beat until the first cycle in which its
+completion beat is valid on the warp response port. While 8 copies are
+counted, ``issue_ready_o`` stays low on the command beat of a ninth, which
+waits at the issue port until a copy completes.
 The copy reads its source in 128-byte packets through its target's local
 queue, so it reads behind every earlier write of the SM to its own
 memory, whichever port that write took. It sends the packets on the bulk

@@ -125,6 +125,11 @@ module imd_req_agent
 
   logic                         read_done;
 
+  // Issue port after the copy limit
+  logic                         coalesce_valid;
+  logic                         coalesce_ready;
+  logic                         copy_refused;
+
   // Reassembly to tracker
   logic      [   TagW-1:0]      query_tag;
   logic                         query_responded;
@@ -142,8 +147,8 @@ module imd_req_agent
       .node_cfg_i        (node_cfg_i),
       .enable_i          (enable_i),
       .epoch_i           (epoch_i),
-      .issue_valid_i     (issue_valid_i),
-      .issue_ready_o     (issue_ready_o),
+      .issue_valid_i     (coalesce_valid),
+      .issue_ready_o     (coalesce_ready),
       .issue_beat_i      (issue_beat_i),
       .alloc_valid_i     (alloc_valid),
       .alloc_tag_i       (alloc_tag),
@@ -251,6 +256,36 @@ module imd_req_agent
       .read_done_o      (read_done),
       .idle_o           (reassemble_idle)
   );
+
+  // Count copies from the command beat to the completion beat
+  localparam int unsigned CopyCountW = $clog2(Copies + 1);
+
+  logic                  command_next;
+  logic                  copy_taken;
+  logic                  copy_done;
+  logic [CopyCountW-1:0] copies_open;
+
+  assign copy_taken = issue_valid_i && issue_ready_o && command_next
+      && (issue_beat_i.cmd.op == OpBulk);
+  assign copy_done = side_done_valid_i && side_done_ready_o && (side_done_i.op == OpBulk);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_next <= 1'b1;
+      copies_open  <= '0;
+    end else begin
+      if (issue_valid_i && issue_ready_o) begin
+        command_next <= issue_beat_i.last;
+      end
+      copies_open <= copies_open + CopyCountW'(copy_taken) - CopyCountW'(copy_done);
+    end
+  end
+
+  // Hold a ninth copy at the issue port
+  assign copy_refused = command_next && (issue_beat_i.cmd.op == OpBulk)
+      && (copies_open >= CopyCountW'(Copies));
+  assign coalesce_valid = issue_valid_i && !copy_refused;
+  assign issue_ready_o = coalesce_ready && !copy_refused;
 
   // Queue flits for injection in program order across both outputs
   inject_t                    inject_in;
@@ -428,6 +463,10 @@ module imd_req_agent
   assert property (@(posedge clk) disable iff (!rst_n) own_valid_o |-> head.flit.dest[node_id_i]);
   not_ready_before_enable_a :
   assert property (@(posedge clk) disable iff (!rst_n) !enable_i |-> !issue_ready_o);
+  copies_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) copies_open <= CopyCountW'(Copies));
+  copy_done_counted_a :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_done |-> copies_open != '0);
 `endif
 
 endmodule
