@@ -16,7 +16,8 @@ cycle the argument checks and the rank translation write it into the
 lowest free entry of the copy table. A copy that fails a check is written
 as finished with its status and sends nothing. The next command is taken
 one cycle later, so the engine accepts a copy every two cycles, and a
-ninth copy waits at the issue port until an entry is freed.
+ninth copy waits at the issue port until the completion beat of one of
+the eight is taken for the warp response port.
 
 One copy at a time is streamed. When the stream is idle, it takes the
 next queued copy in rotating order, skipping copies whose destination

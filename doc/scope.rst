@@ -77,7 +77,10 @@ Ports
      - A posted instruction failed at issue or at its target
    * - ``posted_status_o``
      - out
-     - First posted failure not yet reported, shown on ``exit_status_o``
+     - First posted failure not yet reported, shown on ``exit_status_o``.
+       From the teardown of a block to its next launch it shows the status
+       the exit reported, while the posted status starts again from
+       ``StOk``
    * - ``l1_drain_req_o``, ``l1_drain_ack_i``
      - out, in
      - Four-phase L1 drain handshake

@@ -349,7 +349,9 @@ or local lane returns zero data with its poison bit.
 ``err_o`` carries one report per cycle. Uncorrectable errors go first,
 then errors found by the atomic pipeline, corrected errors, and refused
 flits and lanes. Its ``extra`` field counts the other errors of the same
-cycle that were not reported, saturating at 15. Every faulty word of a
+cycle that were not reported, and its ``extra_ce`` field the corrected
+ECC errors among them. Six bits hold a target's worst cycle, so neither
+count saturates. Every faulty word of a
 read counts as one error, and a refused flit or local warp counts as one.
 
 While ``ecc_inject_i.armed`` is set after the sweep, the next cycle with
