@@ -76,6 +76,7 @@ package imd_target_ref_pkg;
   // Integer atomic functions written from the instruction definitions
   function automatic void integer_amo(amo_e amo, bit wide, bit [63:0] old, bit [63:0] operand,
                                       bit [63:0] swap, output bit [63:0] result, output bit write);
+    /*verilator no_inline_task*/
     longint signed          old_signed;
     longint signed          operand_signed;
     longint unsigned        old_unsigned;

@@ -647,6 +647,7 @@ module imd_target_tb;
   endtask
 
   function automatic req_flit_t new_flit(req_op_e op, int source, int sector, int tag);
+    /*verilator no_inline_task*/
     req_flit_t flit;
     flit = '0;
     flit.dest = MaxSms'(1) << NodeId;
@@ -679,6 +680,7 @@ module imd_target_tb;
   endfunction
 
   function automatic rsp_flit_t expected_header(req_flit_t flit, status_e status);
+    /*verilator no_inline_task*/
     rsp_flit_t want;
     want = '0;
     want.dest = flit.source;
@@ -1076,6 +1078,7 @@ module imd_target_tb;
 
   // Random stimulus
   function automatic bit [FlitBits-1:0] random_data();
+    /*verilator no_inline_task*/
     bit [FlitBits-1:0] data;
     for (int word = 0; word < FlitWords; word++) begin
       data[32*word+:32] = $urandom();
@@ -1084,6 +1087,7 @@ module imd_target_tb;
   endfunction
 
   function automatic bit [3:0] random_byte_en(int full_percent);
+    /*verilator no_inline_task*/
     int pick;
     if ($urandom_range(99) < full_percent) begin
       return 4'hf;

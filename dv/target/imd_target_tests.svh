@@ -12,6 +12,7 @@ function automatic int region_sector(int base);
 endfunction
 
 function automatic bit [Lanes-1:0][WordOffsetW-1:0] random_words(int base, int sectors);
+  /*verilator no_inline_task*/
   bit [Lanes-1:0][WordOffsetW-1:0] words;
   for (int lane = 0; lane < Lanes; lane++) begin
     words[lane] = WordOffsetW'(base * FlitWords + $urandom_range(sectors * FlitWords - 1));
@@ -245,6 +246,7 @@ endtask
 
 // Every atomic function, 32 and 64 bits, and compare-and-swap in both halves
 function automatic bit [31:0] fp_operand();
+  /*verilator no_inline_task*/
   case ($urandom_range(
       9
   ))
@@ -840,11 +842,32 @@ task automatic test_refusals();
   end
   load(StreamOrdered, remote_source(), sector, '1);
   drain();
-  if (count_errors(ErrExited) != 4) begin
-    fail($sformatf("%0d exited-rank reports, expected 4", count_errors(ErrExited)));
-  end
-  if (Sectors < (1 << SectorW) && count_errors(ErrRange) != 3) begin
-    fail($sformatf("%0d range reports, expected 3", count_errors(ErrRange)));
+
+  // Count every refusal once, including those folded into the extra field of a report
+  begin
+    int range_expected;
+    int exited_reports;
+    int range_reports;
+    int counted;
+    range_expected = (Sectors < (1 << SectorW) ? 1 : 0) + (Words < (1 << WordOffsetW) ? 2 : 0);
+    exited_reports = count_errors(ErrExited);
+    range_reports = count_errors(ErrRange);
+    counted = 0;
+    foreach (err_log[index]) begin
+      counted += 1 + int'(err_log[index].extra);
+    end
+    $display("  %0d exited and %0d range reports, %0d refusals counted", exited_reports,
+             range_reports, counted);
+    if (exited_reports + range_reports != err_log.size()) begin
+      fail("a report of another kind during the refusals");
+    end
+    if (exited_reports == 0 || exited_reports > 4 || range_reports > range_expected) begin
+      fail($sformatf("%0d exited-rank and %0d range reports, expected at most 4 and %0d",
+                     exited_reports, range_reports, range_expected));
+    end
+    if (counted != 4 + range_expected) begin
+      fail($sformatf("%0d refusals counted, expected %0d", counted, 4 + range_expected));
+    end
   end
   end_test();
 endtask
@@ -1067,6 +1090,7 @@ localparam bit [31:0] FpOneHalf = 32'h3fc0_0000;
 localparam bit [31:0] FpQuarter = 32'h3e80_0000;
 
 function automatic bit [FlitBits-1:0] word_data(int word, bit [31:0] value);
+  /*verilator no_inline_task*/
   bit [FlitBits-1:0] data;
   data = random_data();
   data[32*(word%FlitWords)+:32] = value;

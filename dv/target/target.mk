@@ -21,6 +21,9 @@ TARGET_RUN := $(if $(CONFIG_GIVEN),$(TARGET_GIVEN),default banks16_noecc)
 
 # Verilated code is compiled without optimization: the run is short and the build dominates
 TARGET_CFLAGS := -O0 -msse2 -mfpmath=sse
+# Verilator inlines each task at every call site and unrolls the lane and word loops in every
+# copy, which made each test megabytes of C++; the unroll limit keeps those loops rolled
+TARGET_VERILATOR_FLAGS := --unroll-count 4
 
 .PHONY: test-target
 
@@ -33,7 +36,7 @@ test-target: $(foreach c,$(TARGET_RUN),$(TARGET_BUILD)/$(c)/Vimd_target_tb)
 $(TARGET_BUILD)/%/Vimd_target_tb: $(TARGET_DEPS)
 	@echo "test-target: building $*"
 	@mkdir -p $(TARGET_BUILD)/$*
-	@$(VERILATOR) --binary $(VERILATOR_FLAGS) --timescale 1ns/1ps --top-module imd_target_tb \
+	@$(VERILATOR) --binary $(VERILATOR_FLAGS) $(TARGET_VERILATOR_FLAGS) --timescale 1ns/1ps --top-module imd_target_tb \
 	  -Idv/target $(TARGET_DEFINES_$*) --Mdir $(TARGET_BUILD)/$* -o Vimd_target_tb \
 	  -CFLAGS "$(TARGET_CFLAGS)" $(TARGET_RTL) $(TARGET_TB) \
 	  $(ROOT)/dv/target/imd_target_fp.c > $(TARGET_BUILD)/$*/build.log 2>&1 || \
