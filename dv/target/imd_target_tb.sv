@@ -140,6 +140,7 @@ module imd_target_tb;
   int            tests_passed;
   int            tests_failed;
   int            cycle;
+  int            test_start_cycle;
 
   // Stimulus queues and driver state
   req_flit_t     ordered_q          [          $];
@@ -192,6 +193,7 @@ module imd_target_tb;
   task automatic begin_test(string name);
     test_name   = name;
     test_errors = 0;
+    test_start_cycle = cycle;
     local_captured.delete();
     acks_received.delete();
     $display("[%0d] %s: start", cycle, name);
@@ -497,6 +499,7 @@ module imd_target_tb;
                ));
         end
         ack_expect.delete(key);
+        ack_epoch.delete(key);
         acks_received[key] = acks_received.exists(key) ? acks_received[key] + 1 : 1;
       end
       if (int'(flit.source) != NodeId) begin
@@ -1169,13 +1172,14 @@ module imd_target_tb;
     $finish;
   end
 
-  // Stop a hung run
+  // Stop a hung test
+  // The limit counts from the start of each test, so that a hang ends the run early wherever it is.
   initial begin
     int limit;
     if (!$value$plusargs("cycle_limit=%d", limit)) begin
-      limit = 2_000_000;
+      limit = 200_000;
     end
-    wait (cycle >= limit);
+    wait (cycle - test_start_cycle >= limit);
     $display("FAIL target %s: cycle limit reached in %s", config_name, test_name);
     $fatal(1, "cycle limit");
   end

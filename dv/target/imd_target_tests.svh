@@ -1784,6 +1784,7 @@ endtask
 task automatic test_txbar_basic();
   int updates;
   int source;
+  bit copy_epoch;
   begin_test("txbar_basic");
   reset_target();
   wait_sweep();
@@ -1828,6 +1829,10 @@ task automatic test_txbar_basic();
   for (int flit = 0; flit < 8; flit++) begin
     req_flit_t bulk_flit;
     bulk_flit = new_flit(ReqBulk, source, TxbarBase + 8 + flit, 0);
+    if (flit == 0) begin
+      copy_epoch = bulk_flit.epoch;
+    end
+    bulk_flit.epoch = copy_epoch;
     bulk_flit.copy = 3'd2;
     bulk_flit.copy_last = (flit == 7);
     bulk_flit.byte_en = '1;
@@ -1838,6 +1843,7 @@ task automatic test_txbar_basic();
     bulk_q.push_back(bulk_flit);
   end
   ack_expect[ack_key(source, 2)] = StOk;
+  ack_epoch[ack_key(source, 2)] = copy_epoch;
   drain();
   updates = barrier_updates();
   if (updates < 1 || updates > 2) begin
