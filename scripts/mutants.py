@@ -389,6 +389,8 @@ def run_group(rows, tree, timeout, shared):
                 results.append((row, "no verdict", f"proof timed out after {timeout} s"))
             elif code == 0:
                 results.append((row, "equivalent", "proved equivalent by induction in Yosys"))
+            elif code != 1:
+                results.append((row, "no verdict", f"the proof ended with exit code {code}"))
             else:
                 results.append((row, "survived", "the induction found no proof, see the log"))
             continue
@@ -402,6 +404,8 @@ def run_group(rows, tree, timeout, shared):
                 results.append((row, "no verdict", f"proof timed out after {timeout} s"))
             elif code == 0:
                 results.append((row, "equivalent", "proved equivalent by eqy"))
+            elif code != 2:
+                results.append((row, "no verdict", f"eqy ended with exit code {code}, not a failed proof"))
             else:
                 results.append((row, "survived", "eqy found no proof, see the log"))
             continue

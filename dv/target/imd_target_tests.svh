@@ -797,9 +797,6 @@ task automatic test_refusals();
   node_cfg.live = 1'b0;
   store(StreamOrdered, remote_source(), sector, '1, random_data());
   load(StreamOrdered, remote_source(), sector, '1);
-
-  // Keep each refusal in a cycle of its own, because a second error of one cycle is only counted
-  drain();
   atomic(StreamOwn, NodeId, sector, AmoAdd, 1'b0, 8'h1, random_data(), 1'b0, tag);
   drain();
   node_cfg.live = 1'b1;
@@ -836,7 +833,6 @@ task automatic test_refusals();
       send_flit(StreamOrdered, flit);
     end
   end
-  drain();
   if (Words < (1 << WordOffsetW)) begin
     bit [Lanes-1:0][WordOffsetW-1:0] words;
     words = random_words(LocalBase, 8);
