@@ -11,11 +11,11 @@ Run every row, or the rows named, against its test:
 
     python3 scripts/mutants.py run [--jobs N] [M09 M10 ...]
 
-The test column is a make call in a copy of the tree, "eqy" for an equivalence proof of the
-mutated module against the original with the settings in dv/mutants/<id>.eqy, or "equiv" for
-the Yosys script dv/mutants/<id>.ys, which reads the original from gold/ and the copy from gate/. A row whose line has moved is found by its old
-text in the same file and its line number is updated in the table. A row leaves the table
-only when its text is gone from the file or the mutated RTL does not build.
+The test column is a make call in a copy of the tree, or "eqy" for an equivalence proof of the
+mutated module against the original with the settings in dv/mutants/<id>.eqy. A row whose
+line has moved is found by its old text in the same file and its line number is updated in
+the table. A row leaves the table only when its text is gone from the file or the mutated RTL
+does not build.
 """
 import argparse, concurrent.futures, csv, hashlib, os, re, shutil, signal, subprocess, sys
 
@@ -315,20 +315,6 @@ def equivalence(row, gold, gate, log, timeout):
                         timeout)
 
 
-def induction(row, gold, gate, timeout):
-    """Run the row's own Yosys equivalence script on the original (gold) and mutated (gate) trees."""
-    script = os.path.join(gold, "dv", "mutants", f"{row['id']}.ys")
-    if not os.path.exists(script):
-        return None, f"no proof script dv/mutants/{row['id']}.ys", False
-    proof = os.path.join(gate, "proof")
-    os.makedirs(proof, exist_ok=True)
-    for name, target in (("gold", gold), ("gate", gate)):
-        if not os.path.islink(os.path.join(proof, name)):
-            os.symlink(target, os.path.join(proof, name))
-    return run_in_group(["yosys", "-q", "-l", "equiv.log", "-s", script], proof,
-                        dict(os.environ, TMPDIR="/tmp"), timeout)
-
-
 def run_group(rows, tree, timeout, shared):
     """Run the rows that share one test build; yields (row, verdict, note)."""
     key = rows[0]["_group"]
@@ -380,20 +366,6 @@ def run_group(rows, tree, timeout, shared):
             results.append((row, "leaves", f"it does not build: {problem}"))
             continue
         print(f"mutants: running {row['id']} alone", flush=True)
-        if row["test"].split()[0] == "equiv":
-            code, output, timed_out = induction(row, tree, work, timeout)
-            open(os.path.join(work, f"{row['id']}.log"), "w").write(output or "")
-            if code is None and not timed_out:
-                results.append((row, "no verdict", output))
-            elif timed_out:
-                results.append((row, "no verdict", f"proof timed out after {timeout} s"))
-            elif code == 0:
-                results.append((row, "equivalent", "proved equivalent by induction in Yosys"))
-            elif code != 1:
-                results.append((row, "no verdict", f"the proof ended with exit code {code}"))
-            else:
-                results.append((row, "survived", "the induction found no proof, see the log"))
-            continue
         if row["test"].split()[0] == "eqy":
             code, output, timed_out = equivalence(row, tree, work,
                                                   os.path.join(work, "eqy.log"), timeout)
@@ -455,7 +427,7 @@ def run(args):
     # Group rows that can share one build with the mutant picked at run time
     groups = {}
     for row in runnable:
-        row["_guarded"] = None if row["test"].split()[0] in ("eqy", "equiv") else guarded(row)
+        row["_guarded"] = None if row["test"].split()[0] == "eqy" else guarded(row)
         row["_group"] = group_key(row["test"]) if row["_guarded"] else row["id"]
         groups.setdefault(row["_group"], []).append(row)
     work_items = [(rows_of_group, len(rows_of_group) > 1 and not args.alone)

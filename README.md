@@ -59,45 +59,45 @@ Without a configuration variable, `make test` runs the unit tests and the top-le
 
 ## Build and test
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, eqy, GNU make, g++ and Python 3. The CI test command is:
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, eqy, GNU make, g++ and Python 3. The CI test command is:
 
     make ci  # CI test command
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped builds (default, 4 SMs with 64 KiB, no features, 7 SMs with 16 banks), waivers in `rtl/lint.vlt` |
+| `make lint` | Verilator `-Wall` and slang on the shipped builds (default, 4 SMs with 64 KiB, 8 SMs without features, 7 SMs with 16 banks), waivers in `rtl/lint.vlt` |
 | `make elab` | Yosys reads the default and 4-SM builds, checks the top level and the first node (every node is the same module), and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make test` | unit testbenches (router, target with atomic pipeline, arithmetic and SECDED, control) and the top-level tests on every build of the matrix |
-| `make mutants` | the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test on a copy of the RTL or proved equivalent in Yosys or eqy |
+| `make test` | the top-level tests on every build of the matrix, and the unit testbenches (router, target with atomic pipeline, arithmetic and SECDED, control, cluster barrier) |
+| `make formal` | the SymbiYosys proofs of `dv/formal` and a check that each proof finds the faults of `dv/formal/faults.tsv` |
+| `make mutants` | the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test on a copy of the RTL or proved equivalent by eqy |
 | `make model` | the two Murphi protocol models (outside CI; installs rumur) |
 
-`make ci` runs `lint` and `elab` beside `test` and then `mutants`, and prints the time of each stage. It runs one job per core, but no more than one per 3 GB of memory, because a 16-SM lint or elaboration takes about 3 GB. Set `CI_JOBS` to change the count.
+`make ci` runs `lint`, `elab` and `formal` beside `test`, then `mutants`, and prints the time of each stage. It runs one job per core, but no more than one per 3 GB of memory, because a 16-SM lint or elaboration takes about 3 GB. Set `CI_JOBS` to change the count.
 
-The top-level matrix runs every test of `dv/tests/cases/top_tests.txt` on the 2-, 4-, 7- and 8-SM builds. The 16-SM build runs the throughput measurements (`alltoall`, `permutation`, `share`), `latency` and `random`. To run a few tests of one build, name them, for example `make test-top CLUSTER_SMS=4 SMEM_KIB=64 TOP_ONLY=random,sizes`.
+The top-level matrix runs every test of `dv/tests/cases/top_tests.txt` on the 2-, 4-, 7- and 8-SM builds. The 16-SM build runs the throughput measurements (`alltoall`, `permutation`, `share`), `latency`, `random`, the litmus shapes (`order_mp`, `order_sb`, `order_iriw`, `order_cbar`, `order_txbar`), `cbar_latency`, `mcast16k` and `copy_bandwidth`. To run a few tests of one build, name them, for example `make test-top TOP_CONFIGS=4sm_64k TOP_ONLY=random,sizes`.
 
-A mutant row names a make call, or `eqy` or `equiv` for an equivalence proof whose settings are in `dv/mutants/` under the row's name. Rows that share a test build are compiled into one copy of the RTL and picked at run time, and that copy must first pass its tests with no mutant picked. A test that fails, including on the testbench's cycle limit, kills the mutant. A failed build or a wall-clock time-out gives no verdict and fails the row. When a row's line has moved, the run finds the old text in the same file, runs it there and writes the new line number into the table, which you then commit. A row leaves the table only when its text is gone or the mutated RTL does not build, and the run says so. When a unit lands, draw its share with its own files and test, which only appends rows:
+The router and cluster-barrier testbenches also carry the concurrent-assertion form of the formal properties, bound from `dv/formal`.
+
+A mutant row names a make call, or `eqy` for an equivalence proof whose settings are in `dv/mutants/` under the row's name. Rows that share a test build are compiled into one copy of the RTL and picked at run time, and that copy must first pass its tests with no mutant picked. A test that fails, including on the testbench's cycle limit, kills the mutant. A failed build, a wall-clock time-out or a proof that crashes gives no verdict and fails the row. When a row's line has moved, the run finds the old text in the same file (the nearest occurrence where the text repeats), runs it there and writes the new line number into the table, which you then commit. A row leaves the table only when its text is gone or the mutated RTL does not build, and the run says so. When a unit lands, draw its share with its own files and test, which only appends rows:
 
     python3 scripts/mutants.py draw --unit scope --count 4 \
       --test "test-top CLUSTER_SMS=4 SMEM_KIB=64 TOP_ONLY=fences" rtl/imd_scope.sv
 
-The table gives the cost of the expensive jobs on this tree, measured one by one. The machine was shared with other builds, which made wall-clock times up to ten times the CPU times, so the figures are CPU time. `make ci` prints the wall time of each stage when you run it.
+The table gives the cost of the expensive jobs, measured one by one on this tree. Wall times were taken on a machine shared with other builds, CPU times are marked.
 
-| Job | Make target | CPU time | Peak memory |
+| Job | Make target | Time | Peak memory |
 |---|---|---|---|
-| Lint of the default build (16 SMs) | `make lint-default` | 199 s | 3.0 GB |
-| Lint of the build without features (16 SMs) | `make lint-nofeat` | 195 s | 2.7 GB |
-| Lint of 7 SMs with 16 banks | `make lint-7sm_16b` | 89 s | 1.1 GB |
-| Lint of 4 SMs with 64 KiB | `make lint-4sm_64k` | 56 s | 0.8 GB |
-| Elaboration of 4 SMs with 64 KiB | `make elab-4sm_64k` | 404 s | 0.8 GB |
-| Yosys on the node alone, default build, with the checks of `make elab` | part of `make elab-default` | 190 s | 0.4 GB |
-| Top-level testbench build, 16 SMs, all C++ at `-O1` | `make test-top` | 720 s | 1.5 GB per compiler |
-| Top-level testbench build, 4 SMs, all C++ at `-O1` | `make test-top` | 233 s | 0.8 GB |
-| The 16 tests of the 4-SM build | `make test-top` | 57 s | |
-| `latency` at 16 SMs | `make test-top` | 16 s | |
-| Router mutants M01 and M02 in one shared build | `make mutants` | 202 s | |
-| Equivalence proof of M14 | `make mutants` | 21 s | |
+| Lint of the default build (16 SMs) | `make lint-default` | 285 s | 3.0 GB |
+| Lint of 4 SMs with 64 KiB | `make lint-4sm_64k` | 59 s | 0.8 GB |
+| Top-level testbench build, 4 SMs, two compile jobs | `make test-top` | 270 s | 1.4 GB |
+| The 62 tests of the 4-SM build | `make test-top` | 324 s CPU | |
+| `alltoall` at 16 SMs | `make test-top` | 90 s CPU | |
+| `share` at 16 SMs | `make test-top` | 60 s CPU | |
+| `copy_bandwidth` at 16 SMs | `make test-top` | 83 s CPU | |
+| Target testbench, both builds and runs | `make test-target` | 287 s CPU | 0.9 GB |
+| Formal proofs and their fault checks, two jobs | `make formal` | 127 s | |
 
-When `make elab` ran the checks on all sixteen node modules of the default build, it had used 15 minutes of CPU after 45 minutes of wall time without finishing, which made it the longest job of CI. One C++ file of the node compiles in 17.7 s at `-O1` and 7.6 s at `-O0`, and its run-once part in 9.3 s and 6.1 s.
+The 16-SM design simulates at about 340 cycles per CPU second, most of it in the nodes' own logic, so the 16-SM build runs only the tests that need sixteen SMs.
 
 ## Layout
 
