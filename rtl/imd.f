@@ -3,6 +3,7 @@ rtl/imd_fp_pkg.sv
 rtl/imd_target_pkg.sv
 rtl/imd_fifo.sv
 rtl/imd_credit.sv
+rtl/imd_rr_arb.sv
 rtl/imd_reset_sync.sv
 rtl/imd_sram_1rw.sv
 rtl/imd_sram_1r1w.sv

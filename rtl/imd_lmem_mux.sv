@@ -33,7 +33,7 @@ module imd_lmem_mux #(
 
   localparam int unsigned CountW = $clog2(Pending + 1);
 
-  logic              prefer_bulk_q;
+  logic [1:0]        grant;
   logic              take_bulk;
   logic              open;
   logic              accept;
@@ -44,8 +44,18 @@ module imd_lmem_mux #(
   logic              rsp_pop;
 
   // Pick a requester, rotating when both wait
+  imd_rr_arb #(
+      .Requesters(2)
+  ) u_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request_i({bulk_req_valid_i, sm_req_valid_i}),
+      .advance_i(accept && sm_req_valid_i && bulk_req_valid_i),
+      .grant_o  (grant)
+  );
+
   assign open = !hold_i && owner_ready;
-  assign take_bulk = bulk_req_valid_i && (!sm_req_valid_i || prefer_bulk_q);
+  assign take_bulk = grant[1];
 
   assign target_req_valid_o = open && (sm_req_valid_i || bulk_req_valid_i);
   assign target_req_o = take_bulk ? bulk_req_i : sm_req_i;
@@ -53,13 +63,9 @@ module imd_lmem_mux #(
   assign sm_req_ready_o = open && target_req_ready_i && !take_bulk;
   assign bulk_req_ready_o = open && target_req_ready_i && take_bulk;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prefer_bulk_q <= 1'b0;
-    end else if (accept && sm_req_valid_i && bulk_req_valid_i) begin
-      prefer_bulk_q <= !take_bulk;
-    end
-  end
+  // The SM side is ready whenever the bulk side is not taken, so its own grant goes unread
+  logic unused_sm_grant;
+  assign unused_sm_grant = grant[0];
 
   // Remember the owner of every accepted request
   imd_fifo #(

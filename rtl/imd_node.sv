@@ -162,7 +162,7 @@ module imd_node
   logic                    bulk_credit_available;
   logic                    ordered_can_send;
   logic                    bulk_can_send;
-  logic                    send_prefer_bulk_q;
+  logic [ReqChannels-1:0]  send_grant;
   logic                    send_bulk;
   logic                    target_lmem_valid;
   lmem_req_t               target_lmem_req;
@@ -250,17 +250,20 @@ module imd_node
   // Share the request link between the channels, rotating when both can send
   assign ordered_can_send = agent_net_valid && ordered_credit_available;
   assign bulk_can_send = bulk_net_valid && bulk_credit_available;
-  assign send_bulk = bulk_can_send && (!ordered_can_send || send_prefer_bulk_q);
+
+  imd_rr_arb #(
+      .Requesters(ReqChannels)
+  ) u_send_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request_i({bulk_can_send, ordered_can_send}),
+      .advance_i(ordered_can_send && bulk_can_send),
+      .grant_o  (send_grant)
+  );
+
+  assign send_bulk = send_grant[ChannelBulk];
   assign agent_net_ready = ordered_credit_available && !send_bulk;
   assign bulk_net_ready = bulk_credit_available && send_bulk;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      send_prefer_bulk_q <= 1'b0;
-    end else if (ordered_can_send && bulk_can_send) begin
-      send_prefer_bulk_q <= !send_bulk;
-    end
-  end
 
   assign req_out_valid_o = ordered_can_send || bulk_can_send;
   assign req_out_channel_o = send_bulk ? 1'(ChannelBulk) : 1'(ChannelOrdered);
@@ -429,30 +432,19 @@ module imd_node
   logic  [DoneSources-1:0] done_valid;
   logic  [DoneSources-1:0] done_grant;
   wrsp_t [DoneSources-1:0] done_beat;
-  logic  [DoneSources-1:0] done_last;
 
   assign done_valid = {bulk_done_valid, wake_done_valid, scope_done_valid};
   assign done_beat = {bulk_done, wake_done, scope_done};
 
-  always_comb begin
-    done_grant = '0;
-    for (int offset = 1; offset <= DoneSources; offset++) begin
-      for (int source = 0; source < DoneSources; source++) begin
-        if ((done_grant == '0) && done_valid[source] &&
-            (done_last[(source + DoneSources - offset) % DoneSources])) begin
-          done_grant[source] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_last <= DoneSources'(1) << (DoneSources - 1);
-    end else if (side_done_valid && side_done_ready) begin
-      done_last <= done_grant;
-    end
-  end
+  imd_rr_arb #(
+      .Requesters(DoneSources)
+  ) u_done_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request_i(done_valid),
+      .advance_i(side_done_valid && side_done_ready),
+      .grant_o  (done_grant)
+  );
 
   assign side_done_valid = (done_valid != '0);
   assign {bulk_done_ready, wake_done_ready, scope_done_ready} =
