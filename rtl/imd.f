@@ -18,6 +18,7 @@ rtl/imd_router_queue.sv
 rtl/imd_router_output.sv
 rtl/imd_mcast.sv
 rtl/imd_router.sv
+rtl/imd_req_pkg.sv
 rtl/imd_req_ram_fifo.sv
 rtl/imd_req_tracker.sv
 rtl/imd_req_gather.sv

@@ -2,6 +2,7 @@
 
 module imd_req_coalesce
   import imd_pkg::*;
+  import imd_req_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
     parameter type issue_beat_t = imd_pkg::issue_beat_t,
@@ -63,8 +64,6 @@ module imd_req_coalesce
 );
 
   localparam int unsigned Buffers = 2;
-  localparam int unsigned LaneBytes = 16;
-  localparam int unsigned SubW = 5;
   localparam int unsigned SmemBytes = smem_bytes(Cfg);
 
   // Placement of a lane's registers in its 16-byte image
@@ -106,37 +105,6 @@ module imd_req_coalesce
   logic                                            setup_go;
   logic                                            setup_buf;
   logic        [ MaxSms-1:0]                       own_rank;
-
-  // Lowest set bit as a one-hot vector
-  function automatic logic [Lanes-1:0] lowest_onehot(logic [Lanes-1:0] vector);
-    logic [Lanes-1:0] below;
-    below = vector << 1;
-    for (int step = 1; step < Lanes; step = step * 2) begin
-      below = below | (below << step);
-    end
-    return vector & ~below;
-  endfunction
-
-  // Offset bits that name the lane's aligned block inside a sector
-  function automatic logic [SubW-1:0] block_mask(logic [2:0] size);
-    return (size > 3'd4) ? '0 : ~((SubW'(1) << size) - SubW'(1));
-  endfunction
-
-  function automatic bit is_txbar(op_e op);
-    return op inside {OpTxbarExpect, OpTxbarArrive};
-  endfunction
-
-  function automatic bit is_memory(op_e op);
-    return op inside {OpLoad, OpStore, OpAtomic, OpTxbarExpect, OpTxbarArrive};
-  endfunction
-
-  function automatic bit is_side(op_e op);
-    return op inside {OpTxbarWait, OpBulk, OpFenceRel, OpFenceAcq, OpCbarArrive, OpCbarWait};
-  endfunction
-
-  function automatic bit is_posted(op_e op);
-    return op inside {OpStore, OpTxbarExpect, OpTxbarArrive};
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Issue port
@@ -295,7 +263,7 @@ module imd_req_coalesce
     for (int lane = 0; lane < Lanes; lane++) begin
       setup_failed[lane] = setup_active_q[lane] && (setup_status[lane] != StOk);
     end
-    setup_failed_onehot = lowest_onehot(setup_failed);
+    setup_failed_onehot = Lanes'(lowest_onehot(PickW'(setup_failed)));
     setup_fail_status   = StOk;
     setup_fail_offset   = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -384,7 +352,7 @@ module imd_req_coalesce
       atomic = (buf_cmd[index].op == OpAtomic);
       wide = (buf_size[index] == 3'd3);
       each_in_class[index] = (buf_residual[index] != '0);
-      each_leader[index] = lowest_onehot(buf_rem[index]);
+      each_leader[index] = Lanes'(lowest_onehot(PickW'(buf_rem[index])));
       row = '0;
       each_leader_addr[index] = '0;
       each_leader_dest[index] = '0;
@@ -406,7 +374,7 @@ module imd_req_coalesce
         for (int lane = 0; lane < Lanes; lane++) begin
           on_word[word][lane] = buf_residual[index][lane] && (lane_word[lane] == 3'(word));
         end
-        each_atomic[index] = each_atomic[index] | lowest_onehot(on_word[word]);
+        each_atomic[index] = each_atomic[index] | Lanes'(lowest_onehot(PickW'(on_word[word])));
       end
       each_join[index] = each_in_class[index] ? each_atomic[index] : each_class[index];
 

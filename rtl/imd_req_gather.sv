@@ -2,11 +2,10 @@
 
 module imd_req_gather
   import imd_pkg::*;
+  import imd_req_pkg::*;
 #(
     parameter type req_flit_t = imd_pkg::req_flit_t,
-    parameter int unsigned Buffers = 2,
-    localparam int unsigned LaneBytes = 16,
-    localparam int unsigned SubW = 5
+    parameter int unsigned Buffers = 2
 ) (
     input  logic                                                       clk,
     input  logic                                                       rst_n,
@@ -54,19 +53,6 @@ module imd_req_gather
       above = above | (above >> step);
     end
     return vector & ~above;
-  endfunction
-
-  // Offset bits that name the lane's aligned block inside a sector
-  function automatic logic [SubW-1:0] block_mask(logic [2:0] size);
-    return (size > 3'd4) ? '0 : ~((SubW'(1) << size) - SubW'(1));
-  endfunction
-
-  function automatic bit is_txbar(op_e op);
-    return op inside {OpTxbarExpect, OpTxbarArrive};
-  endfunction
-
-  function automatic bit is_posted(op_e op);
-    return op inside {OpStore, OpTxbarExpect, OpTxbarArrive};
   endfunction
 
   logic                          flit_q_valid;

@@ -2,6 +2,7 @@
 
 module imd_scope
   import imd_pkg::*;
+  import imd_req_pkg::lowest_onehot;
 #(
     parameter cfg_t Cfg = CfgDefault,
     parameter type wrsp_t = imd_pkg::wrsp_t,
@@ -77,16 +78,7 @@ module imd_scope
     AcqEmit
   } acq_state_e;
 
-  // Lowest set bit of a warp mask as one-hot and as an index
-  function automatic logic [Warps-1:0] lowest_onehot(logic [Warps-1:0] vector);
-    logic [Warps-1:0] below;
-    below = vector << 1;
-    for (int step = 1; step < Warps; step = step * 2) begin
-      below = below | (below << step);
-    end
-    return vector & ~below;
-  endfunction
-
+  // Index of a one-hot warp mask
   function automatic logic [WarpW-1:0] onehot_index(logic [Warps-1:0] onehot);
     logic [WarpW-1:0] index;
     index = '0;
