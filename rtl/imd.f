@@ -22,6 +22,7 @@ rtl/imd_req_pkg.sv
 rtl/imd_req_ram_fifo.sv
 rtl/imd_req_tracker.sv
 rtl/imd_req_gather.sv
+rtl/imd_req_check.sv
 rtl/imd_req_coalesce.sv
 rtl/imd_req_reassemble.sv
 rtl/imd_req_agent.sv
@@ -37,6 +38,8 @@ rtl/imd_target_lrsp.sv
 rtl/imd_target_rsp.sv
 rtl/imd_txbar.sv
 rtl/imd_target_banks.sv
+rtl/imd_target_ingress.sv
+rtl/imd_target_merge.sv
 rtl/imd_target.sv
 rtl/imd_lmem_mux.sv
 rtl/imd_bulk_send.sv

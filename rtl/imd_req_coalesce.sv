@@ -64,7 +64,6 @@ module imd_req_coalesce
 );
 
   localparam int unsigned Buffers = 2;
-  localparam int unsigned SmemBytes = smem_bytes(Cfg);
 
   // Placement of a lane's registers in its 16-byte image
   typedef enum logic [1:0] {
@@ -110,16 +109,16 @@ module imd_req_coalesce
   // Issue port
   // ---------------------------------------------------------------------------
 
-  issue_cmd_t                        in_cmd;
-  logic                              accept;
-  logic                              command_beat;
-  logic                              data_beat;
-  logic                              in_own;
-  logic       [      2:0]            in_size;
-  layout_e                           in_layout;
-  logic       [Lanes-1:0]            in_active;
-  logic       [      1:0]            data_index;
-  logic       [Lanes-1:0][AddrW-1:0] in_addr;
+  issue_cmd_t                                      in_cmd;
+  logic                                            accept;
+  logic                                            command_beat;
+  logic                                            data_beat;
+  logic                                            in_own;
+  logic        [        2:0]                       in_size;
+  layout_e                                         in_layout;
+  logic        [  Lanes-1:0]                       in_active;
+  logic        [        1:0]                       data_index;
+  logic        [  Lanes-1:0][AddrW-1:0]            in_addr;
 
   assign in_cmd = issue_beat_i.cmd;
   assign issue_ready_o = enable_i && (filling || !buf_busy[fill]);
@@ -170,124 +169,45 @@ module imd_req_coalesce
   // Check lanes, build grouping keys and pick group leaders
   // ---------------------------------------------------------------------------
 
-  op_e                                    setup_op;
-  amo_e                                   setup_amo;
-  logic    [        2:0]                  setup_size;
-  logic                                   setup_unsupported;
-  logic                                   setup_cas;
-  logic    [  Lanes-1:0]                  setup_send;
-  status_e [  Lanes-1:0]                  setup_status;
-  logic    [  Lanes-1:0][        SmW-1:0] setup_dest;
-  logic    [  Lanes-1:0]                  setup_lane_own;
-  logic    [  Lanes-1:0][      Lanes-1:0] setup_same;
-  logic    [  Lanes-1:0]                  setup_leaders;
-  logic    [  Lanes-1:0][RankW+SectorW:0] setup_key;
+  logic    [  Lanes-1:0]              setup_send;
+  status_e [  Lanes-1:0]              setup_status;
+  logic    [  Lanes-1:0][    SmW-1:0] setup_dest;
+  logic    [  Lanes-1:0]              setup_lane_own;
+  logic    [  Lanes-1:0][  Lanes-1:0] setup_same;
+  logic    [  Lanes-1:0]              setup_leaders;
+  logic                               setup_posted_fail;
+  status_e                            setup_fail_status;
+  logic    [OffsetW-1:0]              setup_fail_offset;
+  logic    [Buffers-1:0]              buf_posted_fail;
+  status_e [Buffers-1:0]              buf_fail_status;
+  logic    [Buffers-1:0][OffsetW-1:0] buf_fail_offset;
 
-  logic    [  Lanes-1:0]                  setup_failed;
-  logic    [  Lanes-1:0]                  setup_failed_onehot;
-  status_e                                setup_fail_status;
-  logic    [OffsetW-1:0]                  setup_fail_offset;
-  logic    [Buffers-1:0]                  buf_posted_fail;
-  status_e [Buffers-1:0]                  buf_fail_status;
-  logic    [Buffers-1:0][    OffsetW-1:0] buf_fail_offset;
-
-  // Keep a copy of the last command for the checks, so they need no buffer select
-  op_e                                    setup_op_q;
-  amo_e                                   setup_amo_q;
-  logic    [        2:0]                  setup_size_q;
-  logic    [  Lanes-1:0]                  setup_active_q;
-  logic    [  Lanes-1:0][      AddrW-1:0] setup_addr_q;
-  logic                                   setup_txbar_q;
-  logic    [OffsetW-1:0]                  setup_barrier_q;
-  logic                                   barrier_range;
-  logic                                   barrier_align;
-
-  always_ff @(posedge clk) begin
-    if (command_beat) begin
-      setup_op_q      <= in_cmd.op;
-      setup_amo_q     <= in_cmd.amo;
-      setup_size_q    <= in_size;
-      setup_active_q  <= in_active;
-      setup_addr_q    <= in_addr;
-      setup_txbar_q   <= (in_cmd.op == OpStore) && in_cmd.txbar_en;
-      setup_barrier_q <= in_cmd.txbar;
-    end
-  end
-
-  always_comb begin
-    setup_op = setup_op_q;
-    setup_amo = setup_amo_q;
-    setup_size = setup_size_q;
-    setup_cas = (setup_op == OpAtomic) && (setup_amo == AmoCas);
-
-    // Reject unsupported instructions as a whole
-    setup_unsupported = (setup_size > 3'd4) || !(is_memory(setup_op) || is_side(setup_op));
-    if (setup_op == OpAtomic) begin
-      if (!(setup_size inside {3'd2, 3'd3}) || (4'(setup_amo) == 4'hf)) begin
-        setup_unsupported = 1'b1;
-      end
-      if (amo_is_fp(setup_amo) && ((setup_size == 3'd3) || !Cfg.fpamo)) begin
-        setup_unsupported = 1'b1;
-      end
-    end
-
-    // A store counted into a barrier also needs the barrier in range and 8-byte aligned
-    barrier_range = setup_txbar_q && ({1'b0, setup_barrier_q} > (OffsetW + 1)'(SmemBytes - 8));
-    barrier_align = setup_txbar_q && (setup_barrier_q[2:0] != '0);
-
-    // Check each lane for rank, range and alignment, in that order
-    for (int lane = 0; lane < Lanes; lane++) begin
-      logic [  RankW-1:0] rank;
-      logic [OffsetW-1:0] offset;
-      logic [        4:0] past_end;
-      rank   = addr_rank(setup_addr_q[lane]);
-      offset = addr_offset(setup_addr_q[lane]);
-      // Compare against one constant per size rather than adding the size to the offset
-      for (int size = 0; size <= 4; size++) begin
-        past_end[size] = ({1'b0, offset} > (OffsetW + 1)'(SmemBytes - (1 << size)));
-      end
-      setup_dest[lane] = node_cfg_i.rank_map[rank];
-      setup_lane_own[lane] = (node_cfg_i.rank_map[rank] == node_id_i);
-      setup_key[lane] = {rank, offset[OffsetW-1:SubW], setup_cas && offset[4]};
-      setup_status[lane] =
-          !setup_active_q[lane] ? StOk :
-          setup_unsupported ? StUnsupported :
-          ({1'b0, rank} >= node_cfg_i.size) ? StRank :
-          (((setup_size <= 3'd4) && past_end[setup_size]) || barrier_range) ? StRange :
-          (((offset[SubW-1:0] & ~block_mask(setup_size)) != '0) || barrier_align) ? StAlign : StOk;
-      setup_send[lane] = setup_active_q[lane] && (setup_status[lane] == StOk) &&
-          is_memory(setup_op);
-    end
-
-    // Find the lowest failing lane, reported for posted instructions
-    for (int lane = 0; lane < Lanes; lane++) begin
-      setup_failed[lane] = setup_active_q[lane] && (setup_status[lane] != StOk);
-    end
-    setup_failed_onehot = Lanes'(lowest_onehot(PickW'(setup_failed)));
-    setup_fail_status   = StOk;
-    setup_fail_offset   = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      setup_fail_status = status_e'(setup_fail_status |
-                                    ({3{setup_failed_onehot[lane]}} & setup_status[lane]));
-      setup_fail_offset = setup_fail_offset |
-          ({OffsetW{setup_failed_onehot[lane]}} & addr_offset(setup_addr_q[lane]));
-    end
-
-    // Compare lanes by rank and sector, and by half-sector for CAS
-    setup_same = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      for (int other = lane + 1; other < Lanes; other++) begin
-        setup_same[lane][other] = (setup_key[lane] == setup_key[other]);
-        setup_same[other][lane] = setup_same[lane][other];
-      end
-    end
-
-    // Pick the lowest sending lane of each group as its leader
-    for (int lane = 0; lane < Lanes; lane++) begin
-      setup_leaders[lane] = setup_send[lane] &&
-          ((setup_send & setup_same[lane] & ((Lanes'(1) << lane) - Lanes'(1))) == '0);
-    end
-  end
+  imd_req_check #(
+      .Cfg(Cfg)
+  ) u_check (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .node_id_i     (node_id_i),
+      .cluster_size_i(node_cfg_i.size),
+      .rank_map_i    (node_cfg_i.rank_map),
+      .load_i        (command_beat),
+      .op_i          (in_cmd.op),
+      .amo_i         (in_cmd.amo),
+      .size_i        (in_size),
+      .active_i      (in_active),
+      .addr_i        (in_addr),
+      .txbar_i       ((in_cmd.op == OpStore) && in_cmd.txbar_en),
+      .barrier_i     (in_cmd.txbar),
+      .send_o        (setup_send),
+      .status_o      (setup_status),
+      .dest_o        (setup_dest),
+      .lane_own_o    (setup_lane_own),
+      .same_o        (setup_same),
+      .leaders_o     (setup_leaders),
+      .posted_fail_o (setup_posted_fail),
+      .fail_status_o (setup_fail_status),
+      .fail_offset_o (setup_fail_offset)
+  );
 
   // ---------------------------------------------------------------------------
   // Select one flit's lanes per cycle
@@ -671,7 +591,7 @@ module imd_req_coalesce
         buf_dest[index]        <= setup_dest;
         buf_lane_own[index]    <= setup_lane_own;
         buf_same[index]        <= setup_same;
-        buf_posted_fail[index] <= is_posted(setup_op) && (setup_failed != '0);
+        buf_posted_fail[index] <= setup_posted_fail;
         buf_fail_status[index] <= setup_fail_status;
         buf_fail_offset[index] <= setup_fail_offset;
       end

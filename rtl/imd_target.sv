@@ -71,7 +71,6 @@ module imd_target
   ) : $bits(
       req_flit_t
   );
-  localparam int unsigned QueueCountW = $clog2(TargetQueueDepth + 1);
   localparam int unsigned OrderedQueue = int'(SrcOrdered);
   localparam int unsigned BulkQueue = int'(SrcBulk);
   localparam int unsigned OwnQueue = int'(SrcOwn);
@@ -90,22 +89,15 @@ module imd_target
   logic                                                                init_done;
 
   // Ingress queues
-  logic         [         ReqChannels-1:0]                             channel_push;
-  logic         [         ReqChannels-1:0]                             channel_ready;
   logic         [         ReqChannels-1:0]                             channel_valid;
   logic         [         ReqChannels-1:0]                             channel_pop;
   req_flit_t    [         ReqChannels-1:0]                             channel_flit;
-  logic         [         ReqChannels-1:0][QueueCountW-1:0]            channel_count;
-  logic         [         ReqChannels-1:0][QueueCountW-1:0]            credit_outstanding;
+  logic                                                                ingress_empty;
 
   // Local queue
-  local_entry_t                                                        local_push_entry;
-  logic                                                                local_push;
-  logic                                                                local_push_ready;
   logic                                                                local_valid;
   local_entry_t                                                        local_head;
   logic                                                                local_pop;
-  logic         [$clog2(LocalDepth+1)-1:0]                             local_count;
   logic                                                                local_free;
   logic                                                                own_queue_valid;
   logic                                                                own_peek;
@@ -176,11 +168,6 @@ module imd_target
   logic         [          RspSources-1:0]                             source_rsp_pop;
   rsp_flit_t    [          RspSources-1:0]                             source_rsp_flit;
   logic         [          RspSources-1:0]                             source_empty;
-  logic         [          RspSources-1:0]                             rsp_pick;
-  logic         [          RspSources-1:0]                             rsp_turn;
-  logic         [          RspSources-1:0]                             rsp_held;
-  logic                                                                rsp_stalled;
-  logic         [                     1:0]                             rsp_last;
 
   // Scrubs
   logic                                                                scrub_push;
@@ -236,74 +223,36 @@ module imd_target
 
   assign init_done_o = init_done;
 
-  // Channel queues; the router holds the credits, so a push always has room
-  for (genvar channel = 0; channel < ReqChannels; channel++) begin : g_channel
-    assign channel_push[channel] = net_valid_i && (int'(net_channel_i) == channel);
-
-    imd_fifo #(
-        .entry_t(req_flit_t),
-        .Depth  (TargetQueueDepth)
-    ) u_queue (
-        .clk(clk),
-        .rst_n(rst_n),
-        .push_valid_i(channel_push[channel]),
-        .push_ready_o(channel_ready[channel]),
-        .push_data_i(net_flit_i),
-        .pop_valid_o(channel_valid[channel]),
-        .pop_ready_i(channel_pop[channel]),
-        .pop_data_o(channel_flit[channel]),
-        .count_o(channel_count[channel])
-    );
-
-    // Return a credit for every entry that leaves
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        net_credit_o[channel]       <= 1'b0;
-        credit_outstanding[channel] <= '0;
-      end else begin
-        net_credit_o[channel] <= channel_pop[channel];
-        credit_outstanding[channel] <= credit_outstanding[channel]
-                                       + QueueCountW'(channel_push[channel])
-                                       - QueueCountW'(net_credit_o[channel]);
-      end
-    end
-  end
-
-  // Local queue in acceptance order: the local port, then a wait, then an own-rank flit. Own-rank
-  // flits older than a wait are already queued, so the one offered with it is younger.
-  assign lmem_req_ready_o = init_done && local_push_ready;
-  assign wait_ready_o = init_done && local_push_ready && !lmem_req_valid_i;
-  assign own_ready_o = init_done && local_push_ready && !lmem_req_valid_i && !wait_valid_i;
-  assign local_push = (lmem_req_valid_i && lmem_req_ready_o) || (wait_valid_i && wait_ready_o)
-                      || (own_valid_i && own_ready_o);
-
-  always_comb begin
-    local_push_entry = '0;
-    if (lmem_req_valid_i) begin
-      local_push_entry.kind    = LocalWarp;
-      local_push_entry.payload = PayloadW'(lmem_req_i);
-    end else if (wait_valid_i) begin
-      local_push_entry.kind    = LocalWait;
-      local_push_entry.payload = PayloadW'(wait_i);
-    end else begin
-      local_push_entry.kind    = LocalFlit;
-      local_push_entry.payload = PayloadW'(own_flit_i);
-    end
-  end
-
-  imd_fifo #(
-      .entry_t(local_entry_t),
-      .Depth  (LocalDepth)
-  ) u_local_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid_i(local_push),
-      .push_ready_o(local_push_ready),
-      .push_data_i(local_push_entry),
-      .pop_valid_o(local_valid),
-      .pop_ready_i(local_pop),
-      .pop_data_o(local_head),
-      .count_o(local_count)
+  // Channel queues and the local queue
+  imd_target_ingress #(
+      .req_flit_t   (req_flit_t),
+      .lmem_req_t   (lmem_req_t),
+      .issue_cmd_t  (issue_cmd_t),
+      .local_entry_t(local_entry_t)
+  ) u_ingress (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done_i     (init_done),
+      .net_valid_i     (net_valid_i),
+      .net_channel_i   (net_channel_i),
+      .net_flit_i      (net_flit_i),
+      .net_credit_o    (net_credit_o),
+      .own_valid_i     (own_valid_i),
+      .own_ready_o     (own_ready_o),
+      .own_flit_i      (own_flit_i),
+      .lmem_req_valid_i(lmem_req_valid_i),
+      .lmem_req_ready_o(lmem_req_ready_o),
+      .lmem_req_i      (lmem_req_i),
+      .wait_valid_i    (wait_valid_i),
+      .wait_ready_o    (wait_ready_o),
+      .wait_i          (wait_i),
+      .channel_valid_o (channel_valid),
+      .channel_flit_o  (channel_flit),
+      .channel_pop_i   (channel_pop),
+      .local_valid_o   (local_valid),
+      .local_head_o    (local_head),
+      .local_pop_i     (local_pop),
+      .empty_o         (ingress_empty)
   );
 
   // One local entry is served at a time, in order
@@ -743,50 +692,19 @@ module imd_target
   end
 
   // Send responses from the ordered slots, the own-rank slots and the bulk acknowledgments in turn
-  always_comb begin
-    rsp_turn = '0;
-    for (int offset = RspSources; offset >= 1; offset--) begin
-      logic [1:0] source;
-      source = 2'((int'(rsp_last) + offset) % RspSources);
-      if (source_rsp_valid[source]) begin
-        rsp_turn = '0;
-        rsp_turn[source] = 1'b1;
-      end
-    end
-  end
-
-  // Keep offering the same flit until the response router takes it
-  assign rsp_pick = rsp_stalled ? rsp_held : rsp_turn;
-
-  always_comb begin
-    rsp_flit_o = '0;
-    for (int source = 0; source < RspSources; source++) begin
-      if (rsp_pick[source]) begin
-        rsp_flit_o = source_rsp_flit[source];
-      end
-    end
-  end
-
-  assign rsp_valid_o = source_rsp_valid != '0;
-  assign source_rsp_pop = rsp_ready_i ? rsp_pick : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_last    <= 2'(RspSources - 1);
-      rsp_stalled <= 1'b0;
-      rsp_held    <= '0;
-    end else begin
-      rsp_stalled <= rsp_valid_o && !rsp_ready_i;
-      rsp_held    <= rsp_pick;
-      if (rsp_valid_o && rsp_ready_i) begin
-        for (int source = 0; source < RspSources; source++) begin
-          if (rsp_pick[source]) begin
-            rsp_last <= 2'(source);
-          end
-        end
-      end
-    end
-  end
+  imd_target_merge #(
+      .rsp_flit_t(rsp_flit_t),
+      .Sources   (RspSources)
+  ) u_merge (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .source_valid_i(source_rsp_valid),
+      .source_pop_o  (source_rsp_pop),
+      .source_flit_i (source_rsp_flit),
+      .rsp_valid_o   (rsp_valid_o),
+      .rsp_ready_i   (rsp_ready_i),
+      .rsp_flit_o    (rsp_flit_o)
+  );
 
   // The bulk head has no response slot, only the bulk head retires copies, and a second faulty
   // word is counted before the event is chosen
@@ -798,23 +716,11 @@ module imd_target
                                   flit_source[OwnQueue], node_cfg_i.rank, node_cfg_i.size,
                                   node_cfg_i.warps, node_cfg_i.rank_map, chosen_event.second};
 
-  assign idle_o = init_done && channel_count[ChannelOrdered] == '0
-                  && channel_count[ChannelBulk] == '0 && local_count == '0
+  assign idle_o = init_done && ingress_empty
                   && flit_busy == '0 && !warp_busy && source_empty == '1 && lrsp_empty
                   && atomic_idle && scrub_count == '0 && txbar_idle;
 
 `ifndef SYNTHESIS
-  ingress_no_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   net_valid_i |-> channel_ready[net_channel_i]);
-  credit_return_bounded_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   credit_outstanding[ChannelOrdered] <= QueueCountW'(TargetQueueDepth)
-                   && credit_outstanding[ChannelBulk] <= QueueCountW'(TargetQueueDepth));
-  credit_only_for_entry_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (net_credit_o[ChannelOrdered] |-> credit_outstanding[ChannelOrdered] != '0)
-                   and (net_credit_o[ChannelBulk] |-> credit_outstanding[ChannelBulk] != '0));
   no_port_before_sweep_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !init_done |-> !own_ready_o && !lmem_req_ready_o && !wait_ready_o
@@ -840,11 +746,6 @@ module imd_target
                      wb_banks[bank] && init_done |-> bank_write[bank]
                                                      && bank_row[bank] == RowW'(wb_pair >> (BankW - 1)));
   end
-  rsp_stable_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
-      rsp_flit_o
-  ));
   extra_only_with_report_a :
   assert property (@(posedge clk) disable iff (!rst_n) err_o.extra != '0 |-> err_o.valid);
   response_slot_reserved_a :
