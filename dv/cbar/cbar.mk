@@ -1,7 +1,8 @@
 # Cluster barrier unit test
 
 CBAR_BUILD := $(BUILD)/cbar
-CBAR_SOURCES := rtl/imd_pkg.sv rtl/imd_cbar.sv dv/cbar/imd_cbar_harness.sv dv/cbar/imd_cbar_tb.sv
+CBAR_SOURCES := rtl/imd_pkg.sv rtl/imd_cbar.sv dv/ctrl/imd_harness_driver.sv dv/cbar/imd_cbar_harness.sv \
+  dv/cbar/imd_cbar_tb.sv
 
 .PHONY: test-cbar
 

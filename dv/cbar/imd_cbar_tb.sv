@@ -38,10 +38,15 @@ module imd_cbar_tb;
   bit   [Harnesses-1:0] done;
   bit   [Harnesses-1:0] failed;
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = !clk;
-  end
+  imd_harness_driver #(
+      .Harnesses (Harnesses),
+      .CycleLimit(CycleLimit),
+      .Unit      ("cbar")
+  ) u_driver (
+      .clk   (clk),
+      .done  (done),
+      .failed(failed)
+  );
 
   imd_cbar_harness #(
       .Cfg (CfgFull),
@@ -72,25 +77,5 @@ module imd_cbar_tb;
       .done  (done[2]),
       .failed(failed[2])
   );
-
-  // Finish when every harness is done; a hang fails
-  initial begin
-    int cycles;
-    cycles = 0;
-    while (done != '1 && cycles < CycleLimit) begin
-      @(posedge clk);
-      cycles++;
-    end
-    if (done != '1) begin
-      $display("FAIL cbar: timeout after %0d cycles, done %b", cycles, done);
-      $fatal(1, "cbar testbench timed out");
-    end
-    if (failed != '0) begin
-      $display("FAIL cbar: %0d of %0d builds failed", $countones(failed), Harnesses);
-      $fatal(1, "cbar testbench failed");
-    end
-    $display("PASS cbar: %0d builds in %0d cycles", Harnesses, cycles);
-    $finish;
-  end
 
 endmodule

@@ -4,7 +4,7 @@ CTRL_BUILD := $(BUILD)/ctrl
 # The testbench inlines every task call, so it compiles at -O0 to stay within a minute
 CTRL_FLAGS ?= -CFLAGS -O0
 CTRL_SOURCES := rtl/imd_pkg.sv rtl/imd_watchdog.sv rtl/imd_exit.sv rtl/imd_ctrl_errlog.sv rtl/imd_ctrl.sv dv/ctrl/imd_ctrl_ref_pkg.sv \
-  dv/ctrl/imd_ctrl_harness.sv dv/ctrl/imd_exit_harness.sv dv/ctrl/imd_ctrl_tb.sv
+  dv/ctrl/imd_harness_driver.sv dv/ctrl/imd_ctrl_harness.sv dv/ctrl/imd_exit_harness.sv dv/ctrl/imd_ctrl_tb.sv
 
 .PHONY: test-ctrl
 

@@ -30,10 +30,15 @@ module imd_ctrl_tb;
   bit   [Harnesses-1:0] done;
   bit   [Harnesses-1:0] failed;
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = !clk;
-  end
+  imd_harness_driver #(
+      .Harnesses (Harnesses),
+      .CycleLimit(CycleLimit),
+      .Unit      ("ctrl")
+  ) u_driver (
+      .clk   (clk),
+      .done  (done),
+      .failed(failed)
+  );
 
   imd_ctrl_harness #(
       .Cfg (CfgDefault),
@@ -84,25 +89,5 @@ module imd_ctrl_tb;
       .done  (done[4]),
       .failed(failed[4])
   );
-
-  // Finish when every harness is done; a hang fails
-  initial begin
-    int cycles;
-    cycles = 0;
-    while (done != '1 && cycles < CycleLimit) begin
-      @(posedge clk);
-      cycles++;
-    end
-    if (done != '1) begin
-      $display("FAIL ctrl: timeout after %0d cycles, done %b", cycles, done);
-      $fatal(1, "ctrl testbench timed out");
-    end
-    if (failed != '0) begin
-      $display("FAIL ctrl: %0d of %0d builds failed", $countones(failed), Harnesses);
-      $fatal(1, "ctrl testbench failed");
-    end
-    $display("PASS ctrl: %0d builds in %0d cycles", Harnesses, cycles);
-    $finish;
-  end
 
 endmodule
