@@ -3,6 +3,7 @@ rtl/imd_fp_pkg.sv
 rtl/imd_target_pkg.sv
 rtl/imd_fifo.sv
 rtl/imd_credit.sv
+rtl/imd_rr_arb.sv
 rtl/imd_reset_sync.sv
 rtl/imd_sram_1rw.sv
 rtl/imd_sram_1r1w.sv
@@ -17,9 +18,11 @@ rtl/imd_router_queue.sv
 rtl/imd_router_output.sv
 rtl/imd_mcast.sv
 rtl/imd_router.sv
+rtl/imd_req_pkg.sv
 rtl/imd_req_ram_fifo.sv
 rtl/imd_req_tracker.sv
 rtl/imd_req_gather.sv
+rtl/imd_req_check.sv
 rtl/imd_req_coalesce.sv
 rtl/imd_req_reassemble.sv
 rtl/imd_req_agent.sv
@@ -35,6 +38,8 @@ rtl/imd_target_lrsp.sv
 rtl/imd_target_rsp.sv
 rtl/imd_txbar.sv
 rtl/imd_target_banks.sv
+rtl/imd_target_ingress.sv
+rtl/imd_target_merge.sv
 rtl/imd_target.sv
 rtl/imd_lmem_mux.sv
 rtl/imd_bulk_send.sv
