@@ -24,77 +24,112 @@ module imd_router_output #(
   localparam int unsigned IndexW = $clog2(Entries);
   localparam int unsigned CountW = $clog2(ChannelLimit + 1);
   localparam int unsigned ClaimW = $clog2(Entries + 5);
-  localparam int unsigned UsedW = $clog2(Entries + 1);
+  localparam int unsigned Banks = 2;
+  localparam int unsigned Rows = Entries / Banks;
+  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned RowCountW = $clog2(Rows + 3);
 
   typedef logic [IndexW-1:0] index_t;
 
-  flit_t  [ Entries-1:0]              pool_q;
-  logic   [ Entries-1:0]              free_q;
-  logic   [ Entries-1:0]              below;
-  logic   [ Entries-1:0]              first_hot;
-  logic   [ Entries-1:0]              second_hot;
-  logic   [         1:0][Entries-1:0] slot_hot;
-  logic   [ Entries-1:0]              taken;
-  logic   [ Entries-1:0]              released;
-  index_t [         1:0]              slot_index;
-  logic   [Channels-1:0][        1:0] push;
-  logic   [Channels-1:0][ CountW-1:0] count;
-  logic   [Channels-1:0][ ClaimW-1:0] claimed;
-  logic   [  ClaimW-1:0]              claimed_total;
-  logic   [   UsedW-1:0]              used_q;
-  logic   [Channels-1:0]              head_valid;
-  index_t [Channels-1:0]              head_index;
-  logic   [Channels-1:0]              credit;
-  logic   [Channels-1:0]              ready;
-  logic   [Channels-1:0]              send;
-  logic   [ChannelW-1:0]              pick;
-  logic                               pick_valid;
-  index_t                             send_index;
-  logic                               out_valid_q;
-  logic   [ChannelW-1:0]              out_channel_q;
-  flit_t                              out_flit_q;
+  logic   [ Entries-1:0]                free_q;
+  logic   [   Banks-1:0][     Rows-1:0] bank_free;
+  logic   [   Banks-1:0][     Rows-1:0] bank_first;
+  logic   [   Banks-1:0][     RowW-1:0] bank_row;
+  logic   [   Banks-1:0][RowCountW-1:0] bank_used_q;
+  logic   [   Banks-1:0][RowCountW-1:0] bank_claimed;
+  logic   [   Banks-1:0]                bank_write;
+  logic   [   Banks-1:0]                bank_late;
+  flit_t  [   Banks-1:0]                bank_wdata;
+  logic   [   Banks-1:0][$bits(flit_t)-1:0] bank_rdata;
+  logic   [   Banks-1:0]                bank_read;
+  logic                                 primary;
+  logic   [         1:0]                slot_bank;
+  logic   [         1:0][Banks-1:0]     slot_lands;
+  logic   [ Entries-1:0]                taken;
+  logic   [ Entries-1:0]                released;
+  index_t [         1:0]                slot_index;
+  logic   [Channels-1:0][         1:0]  push;
+  logic   [Channels-1:0][  CountW-1:0]  count;
+  logic   [Channels-1:0][  ClaimW-1:0]  claimed;
+  logic                                 banks_have_room;
+  logic   [Channels-1:0]                head_valid;
+  index_t [Channels-1:0]                head_index;
+  logic   [Channels-1:0]                credit;
+  logic   [Channels-1:0]                ready;
+  logic   [Channels-1:0]                send;
+  logic   [ChannelW-1:0]                pick;
+  logic                                 pick_valid;
+  index_t                               send_index;
+  logic                                 out_valid_q;
+  logic   [ChannelW-1:0]                out_channel_q;
+  logic                                 out_bank_q;
 
-  // Find the two lowest free entries
+  // Split entries into two banks by the low index bit
   always_comb begin
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      below = (Entries'(1) << entry) - 1'b1;
-      first_hot[entry] = free_q[entry] && ((free_q & below) == '0);
-    end
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      below = (Entries'(1) << entry) - 1'b1;
-      second_hot[entry] = free_q[entry] && !first_hot[entry] &&
-          ((free_q & ~first_hot & below) == '0);
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      for (int unsigned row = 0; row < Rows; row++) begin
+        bank_free[bank][row] = free_q[Banks*row+bank];
+      end
     end
   end
 
-  assign slot_hot[0] = first_hot;
-  assign slot_hot[1] = write_valid_i[0] ? second_hot : first_hot;
+  // Find the lowest free row of each bank
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      logic [Rows-1:0] below;
+      below = bank_free[bank] << 1;
+      for (int unsigned step = 1; step < Rows; step = step * 2) begin
+        below = below | (below << step);
+      end
+      bank_first[bank] = bank_free[bank] & ~below;
+      bank_row[bank] = '0;
+      for (int unsigned row = 0; row < Rows; row++) begin
+        bank_row[bank] |= RowW'(row) & {RowW{bank_first[bank][row]}};
+      end
+    end
+  end
+
+  // Send a lone flit to the emptier bank and a pair to both banks
+  assign primary = (bank_used_q[0] > bank_used_q[1]);
+  assign slot_bank[0] = primary;
+  assign slot_bank[1] = write_valid_i[0] ? !primary : primary;
 
   always_comb begin
     for (int unsigned slot = 0; slot < 2; slot++) begin
-      slot_index[slot] = '0;
-      for (int unsigned entry = 0; entry < Entries; entry++) begin
-        slot_index[slot] |= index_t'(entry) & {IndexW{slot_hot[slot][entry]}};
-      end
+      slot_index[slot] = {bank_row[slot_bank[slot]], slot_bank[slot]};
+      slot_lands[slot] = '0;
+      slot_lands[slot][slot_bank[slot]] = write_valid_i[slot];
     end
   end
 
-  // Hold flits in registers, not a RAM, because two can land in one cycle
-  for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
-    always_ff @(posedge clk) begin
-      if (write_valid_i[1] && slot_hot[1][entry]) begin
-        pool_q[entry] <= write_flit_i[1];
-      end else if (write_valid_i[0] && slot_hot[0][entry]) begin
-        pool_q[entry] <= write_flit_i[0];
-      end
-    end
+  // Hold flits in two one-write RAMs, so two flits can land in one cycle
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    assign bank_late[bank] = slot_lands[1][bank];
+    assign bank_write[bank] = slot_lands[0][bank] || slot_lands[1][bank];
+    assign bank_wdata[bank] = bank_late[bank] ? write_flit_i[1] : write_flit_i[0];
+    assign bank_read[bank] = pick_valid && (send_index[0] == 1'(bank));
+
+    imd_sram_1r1w #(
+        .Depth(Rows),
+        .Width($bits(flit_t))
+    ) u_pool (
+        .clk         (clk),
+        .read_i      (bank_read[bank]),
+        .read_addr_i (send_index[IndexW-1:1]),
+        .rdata_o     (bank_rdata[bank]),
+        .write_i     (bank_write[bank]),
+        .write_addr_i(bank_row[bank]),
+        .wdata_i     (bank_wdata[bank])
+    );
   end
 
   // Track free entries
   always_comb begin
     taken = '0;
     for (int unsigned slot = 0; slot < 2; slot++) begin
-      taken |= slot_hot[slot] & {Entries{write_valid_i[slot]}};
+      if (write_valid_i[slot]) begin
+        taken[slot_index[slot]] = 1'b1;
+      end
     end
     released = '0;
     released[send_index] = pick_valid;
@@ -145,21 +180,29 @@ module imd_router_output #(
     assign ready[channel] = head_valid[channel] && credit[channel];
   end
 
-  // Offer room only for two more flits, because both grant slots may pick one channel
+  // Offer room only while each bank can take one more flit, because both grant slots may pick
+  // one channel and a pair lands in both banks
   always_comb begin
-    claimed_total = ClaimW'(used_q) + ClaimW'(write_valid_i[0]) + ClaimW'(write_valid_i[1]);
+    banks_have_room = 1'b1;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      bank_claimed[bank] = bank_used_q[bank] + RowCountW'(slot_lands[0][bank]) +
+          RowCountW'(slot_lands[1][bank]);
+      banks_have_room &= (bank_claimed[bank] < RowCountW'(Rows));
+    end
     for (int unsigned channel = 0; channel < Channels; channel++) begin
       room_o[channel] = (claimed[channel] + ClaimW'(2) <= ClaimW'(ChannelLimit)) &&
-          (claimed_total + ClaimW'(2) <= ClaimW'(Entries));
+          banks_have_room;
     end
   end
 
-  // Count entries in use
+  // Count entries in use per bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used_q <= '0;
+      bank_used_q <= '0;
     end else begin
-      used_q <= used_q + UsedW'(write_valid_i[0]) + UsedW'(write_valid_i[1]) - UsedW'(pick_valid);
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        bank_used_q[bank] <= bank_claimed[bank] - RowCountW'(bank_read[bank]);
+      end
     end
   end
 
@@ -189,70 +232,72 @@ module imd_router_output #(
 
   assign send_index = head_index[pick];
 
-  // Register the link
+  // Register the link; the RAM read is the link register for the flit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q   <= 1'b0;
       out_channel_q <= '0;
+      out_bank_q    <= 1'b0;
     end else begin
       out_valid_q   <= pick_valid;
       out_channel_q <= pick;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick_valid) begin
-      out_flit_q <= pool_q[send_index];
+      if (pick_valid) begin
+        out_bank_q <= send_index[0];
+      end
     end
   end
 
   assign out_valid_o = out_valid_q;
   assign out_channel_o = out_channel_q;
-  assign out_flit_o = out_flit_q;
+  assign out_flit_o = flit_t'(bank_rdata[out_bank_q]);
 
 `ifndef SYNTHESIS
   int entries_in_use;
   int queued;
+  int banked;
 
   always_comb begin
     entries_in_use = $countones(~free_q);
+    banked = int'(bank_used_q[0]) + int'(bank_used_q[1]);
     queued = 0;
     for (int unsigned channel = 0; channel < Channels; channel++) begin
       queued += int'(count[channel]);
     end
   end
 
+  even_entries_a :
+  assert property (@(posedge clk) (Entries % Banks) == 0);
   send_onehot_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(send));
   send_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n) (send & ~ready) == '0);
   work_conserving_a :
   assert property (@(posedge clk) disable iff (!rst_n) |ready |-> |send);
-  claimed_total_a :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(claimed_total) <= int'(Entries));
   entries_counted_a :
-  assert property (@(posedge clk) disable iff (!rst_n) entries_in_use == int'(used_q));
+  assert property (@(posedge clk) disable iff (!rst_n) entries_in_use == banked);
   channels_counted_a :
-  assert property (@(posedge clk) disable iff (!rst_n) queued == int'(used_q));
-  slot_onehot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid_i[0] |-> $onehot(slot_hot[0]));
-  write_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid_i[0] |-> free_q[slot_index[0]]);
-  write_second_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queued == banked);
+  pair_splits_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   write_valid_i[1] |-> free_q[slot_index[1]] &&
-                   (!write_valid_i[0] || (slot_index[1] != slot_index[0])));
+                   &write_valid_i |-> (slot_lands[0] & slot_lands[1]) == '0);
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot_check
+    write_free_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     write_valid_i[slot] |-> free_q[slot_index[slot]]);
+    channel_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     write_valid_i[slot] |-> int'(write_channel_i[slot]) < Channels);
+  end
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_check
+    bank_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(bank_used_q[bank]) <= int'(Rows));
+  end
   send_used_a :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> !free_q[send_index]);
   for (genvar channel = 0; channel < Channels; channel++) begin : g_queue_check
     claimed_bound_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      int'(claimed[channel]) <= int'(ChannelLimit));
-  end
-  for (genvar slot = 0; slot < 2; slot++) begin : g_slot_check
-    channel_range_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     write_valid_i[slot] |-> int'(write_channel_i[slot]) < Channels);
   end
 `endif
 

@@ -16,6 +16,8 @@ module imd_sram_1r1w #(
 
   localparam int unsigned MacroWidth = 64;
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned NarrowWidth = 46;
+  localparam int unsigned NarrowColumns = (Width + NarrowWidth - 1) / NarrowWidth;
 
 `ifdef IMD_ASAP7_MACROS
   localparam bit UseMacro = (Depth <= 128);
@@ -23,7 +25,28 @@ module imd_sram_1r1w #(
   localparam bit UseMacro = 1'b0;
 `endif
 
-  if (UseMacro && (Depth <= 64)) begin : g_macro_64
+  if (UseMacro && (Depth <= 32)) begin : g_macro_32
+    logic [NarrowColumns*NarrowWidth-1:0] wide_wdata;
+    logic [NarrowColumns*NarrowWidth-1:0] wide_rdata;
+
+    assign wide_wdata = (NarrowColumns * NarrowWidth)'(wdata_i);
+
+    for (genvar c = 0; c < NarrowColumns; c++) begin : g_column
+      fakeregfile_32x46 u_macro (
+        .rclk     (clk),
+        .ren_in   (read_i),
+        .raddr_in (5'(read_addr_i)),
+        .rdata_out(wide_rdata[c*NarrowWidth+:NarrowWidth]),
+        .wclk     (clk),
+        .wen_in   (write_i),
+        .waddr_in (5'(write_addr_i)),
+        .wdata_in (wide_wdata[c*NarrowWidth+:NarrowWidth]),
+        .wmask_in ('1)
+      );
+    end
+
+    assign rdata_o = Width'(wide_rdata);
+  end else if (UseMacro && (Depth <= 64)) begin : g_macro_64
     logic [Columns*MacroWidth-1:0] wide_wdata;
     logic [Columns*MacroWidth-1:0] wide_rdata;
 

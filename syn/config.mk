@@ -17,7 +17,8 @@ UNIT_TOP_mcast := imd_mcast
 UNIT_TOP_cbar := imd_cbar
 UNIT_TOP_node := imd_node
 UNIT_TOP_top := imd_top
-UNIT_PARAMS_req_router := Ports 16 Channels 2
+UNIT_PARAMS_req_router := Ports 16 Channels 2 Multicast 1
+UNIT_PARAMS_mcast := Ports 16
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT_TOP_$(SYNTH_UNIT))
@@ -34,11 +35,13 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 
-# Bank, response slot and context RAMs
+# Bank, router pool, response slot and context RAMs
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
   $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
   $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_2048x39.lib \
+  $(LIB_DIR)/fakeregfile_32x46.lib \
   $(LIB_DIR)/fakeregfile_64x64.lib \
   $(LIB_DIR)/fakeregfile_128x64.lib
 
