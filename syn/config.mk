@@ -30,10 +30,13 @@ export VERILOG_DEFINES = -D IMD_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(SYNTH_UNIT))
 export SDC_FILE = $(SYN_DIR)/imd.sdc
 
-# Read with slang and keep the hierarchy, so repeated modules are mapped once
+# Read with slang and keep only large modules. Slang gives every instance its own module, and
+# each kept module costs one ABC run with a fixed start-up of several CPU seconds, so small
+# modules are flattened into their parents (the threshold is in NAND2 areas).
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 20000
 
 # Bank, router pool, response slot and context RAMs
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
