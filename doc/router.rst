@@ -191,27 +191,27 @@ Output buffer
 Each output holds 28 flit entries shared by its channels, with one queue
 of entry numbers per channel. A channel may hold at most 24 entries, so
 the other channel always finds 4. A bulk flit without credit therefore
-never blocks an ordered one. Up to two flits are written per cycle into
-the two lowest free entries, and one leaves per cycle, from the channel
+never blocks an ordered one. One flit leaves per cycle, from the channel
 that has a flit and a credit, rotating between the two when both have.
 
-An output reports room for a channel only while two more flits fit,
-because both grant slots of one cycle may pick the same channel. The
-count includes the flits being written in the same cycle. The entries are
-registers, because two flits can land in one cycle and a one-port RAM
-takes one write.
+The entries sit in two banks of 14, each a one-read one-write RAM behind
+``imd_sram_1r1w``, and entry ``n`` is row ``n / 2`` of bank ``n mod 2``.
+A single flit is written to the lowest free row of the bank with fewer
+entries in use. When two flits land in one cycle, the first goes to that
+bank and the second to the other, so each bank takes one write. The read
+of the flit that leaves is started in the cycle it is picked, and the RAM
+output is the link register.
 
-At 16 ports the request router's output buffers are 28 entries of 365
-bits per output, about 163 kbit of flops, or about 47,700 um2 of ASAP7
-flip-flops before the write and read muxes. Two interleaved banks of 14
-entries per output, each built from one-read one-write register-file
-macros, would take both flits of a cycle because the two free entries
-are always chosen one per bank, and would need about 21,000 um2 of macros
-for the whole router. These areas are library figures, not synthesis
-results. The register version is kept in this release because it was the
-one measured against the throughput target, and at 4 ports (the build of
-``make pnr``) the 41 kbit of flops is small. The banked version is the
-next step once ``make synth`` gives the router's area.
+An output reports room for a channel only while the channel can take two
+more flits and each bank has a free row after the writes of the same
+cycle, because both grant slots of one cycle may pick the same channel.
+A bank that fills while the other still has rows withholds room until one
+of its flits leaves. In the router test this costs 0.008 flit per cycle
+and input of uniform throughput at 16 ports and 2 channels.
+
+With ``IMD_ASAP7_MACROS`` each bank of the request router is eight
+``fakeregfile_32x46`` macros (365-bit flits), and each bank of the
+response router seven (288-bit flits).
 
 Smaller output buffers fall short of the throughput target. An earlier
 version of this router had a separate queue per channel, and on the
