@@ -86,6 +86,17 @@ module imd_router #(
   logic   [   Ports-1:0][Channels-1:0]                 room;
   logic   [   Ports-1:0][Channels-1:0]                 in_credit_q;
 
+  // Mark destination masks that are not exactly one port; the slang frontend of the synthesis
+  // flow does not map $onehot, so the test is written out
+  logic [Ports-1:0] in_multi;
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      in_multi[port] = Multicast && ((in_dest_i[port] == '0) ||
+          ((in_dest_i[port] & (in_dest_i[port] - 1'b1)) != '0));
+    end
+  end
+
   // Buffer write
   for (genvar port = 0; port < Ports; port++) begin : g_input
     for (genvar channel = 0; channel < Channels; channel++) begin : g_channel
@@ -101,7 +112,7 @@ module imd_router #(
           .push_valid_i(push[port][channel]),
           .push_ready_o(push_ready[port][channel]),
           .push_data_i ('{
-              multi: Multicast && !$onehot(in_dest_i[port]),
+              multi: in_multi[port],
               dest: in_dest_i[port],
               flit: in_flit_i[port]
           }),
