@@ -139,8 +139,11 @@ registered counts and from the registered valid and channel of each grant
 slot, so it does not wait for the crossbar. The 16-way crossbar runs in
 the traversal stage from the switch registers and the registered grant
 selects. A Yosys mapping of the 16-port, 2-channel router onto two-input
-gates puts its longest path at 51 gate levels, on the allocation path. No
-timing run on ASAP7 has been made yet.
+gates puts its longest path at 51 gate levels, on the allocation path.
+In ``make synth`` the 16-port response router meets 1.875 ns at the slow
+corner with 64 ps of setup slack before placement, on the path from an
+output's bank count through its room, the allocation and the pop into an
+input FIFO's count.
 
 Allocator
 =========
