@@ -17,7 +17,8 @@ UNIT_TOP_mcast := imd_mcast
 UNIT_TOP_cbar := imd_cbar
 UNIT_TOP_node := imd_node
 UNIT_TOP_top := imd_top
-UNIT_PARAMS_req_router := Ports 16 Channels 2
+UNIT_PARAMS_req_router := Ports 16 Channels 2 Multicast 1
+UNIT_PARAMS_mcast := Ports 16
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT_TOP_$(SYNTH_UNIT))
@@ -29,16 +30,21 @@ export VERILOG_DEFINES = -D IMD_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(SYNTH_UNIT))
 export SDC_FILE = $(SYN_DIR)/imd.sdc
 
-# Read with slang and keep the hierarchy, so repeated modules are mapped once
+# Read with slang and keep only large modules. Slang gives every instance its own module, and
+# each kept module costs one ABC run with a fixed start-up of several CPU seconds, so small
+# modules are flattened into their parents (the threshold is in NAND2 areas).
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 20000
 
-# Bank, response slot and context RAMs
+# Bank, router pool, response slot and context RAMs
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
   $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
   $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_2048x39.lib \
+  $(LIB_DIR)/fakeregfile_32x46.lib \
   $(LIB_DIR)/fakeregfile_64x64.lib \
   $(LIB_DIR)/fakeregfile_128x64.lib
 

@@ -6,7 +6,7 @@ depth 9
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL imd_pkg.sv imd_fifo.sv imd_credit.sv imd_age_arb.sv imd_router_queue.sv imd_router_output.sv imd_mcast.sv imd_router.sv imd_router_check.sv imd_router_formal.sv --top imd_router_formal -G Channels=2
+read_slang -D SYNTHESIS -D FORMAL imd_pkg.sv imd_fifo.sv imd_credit.sv imd_age_arb.sv imd_sram_1r1w.sv imd_router_queue.sv imd_router_output.sv imd_mcast.sv imd_router.sv imd_router_check.sv imd_router_formal.sv --top imd_router_formal -G Channels=2
 prep -top imd_router_formal
 
 [files]
@@ -14,6 +14,7 @@ prep -top imd_router_formal
 ../../rtl/imd_fifo.sv
 ../../rtl/imd_credit.sv
 ../../rtl/imd_age_arb.sv
+../../rtl/imd_sram_1r1w.sv
 ../../rtl/imd_router_queue.sv
 ../../rtl/imd_router_output.sv
 ../../rtl/imd_mcast.sv
