@@ -139,7 +139,7 @@ The remote-share figure of the target alone and the models were not run again fo
 
 `make synth` runs the OpenROAD flow's synthesis on ASAP7 for the default build (16 SMs, 256 KiB, 32 banks, 64 trackers, every feature) and times each netlist at 533 MHz (1.875 ns) at the slow corner. You need the OpenROAD flow scripts, named by the environment variable `FLOW_HOME`. Every unit is synthesized as its own top level from the same `syn/config.mk` and `syn/imd.sdc`, because the whole 16-SM block would be millions of cells and the slang frontend emits one module per instance, so the node would be mapped sixteen times. The request and response routers are the 16-port `imd_router` with two channels and with one. The response router takes its flit type through `syn/imd_rsp_router.sv`, since a type parameter cannot be set from the flow. You can run one unit with `make synth-UNIT` (for example `make synth-target`). Outputs go to `build/syn`.
 
-Yosys reads the RTL with `read_slang` (`SYNTH_HDL_FRONTEND = slang`, `SYNTH_ARGS = -noabc`, so the flow's own ABC pass does the mapping) and keeps the hierarchy. The define `IMD_ASAP7_MACROS` switches the RAM wrappers to the platform macros. Each bank of `imd_sram_1rw` becomes one `fakeram7_2048x39`, and the response slots and context queues behind `imd_sram_1r1w` become `fakeregfile_64x64` columns (`fakeregfile_128x64` at 128 trackers). Simulation and `make elab` use the wrappers' behavioural models, in which a read returns its word one cycle later and the output holds until the next read.
+Yosys reads the RTL with `read_slang` (`SYNTH_HDL_FRONTEND = slang`, `SYNTH_ARGS = -noabc`, so the flow's own ABC pass does the mapping). It keeps modules above 20,000 NAND2 areas (`SYNTH_MINIMUM_KEEP_SIZE`) and flattens the rest, because the slang frontend gives every instance its own module and each kept module costs one ABC start-up. The define `IMD_ASAP7_MACROS` switches the RAM wrappers to the platform macros. Each bank of `imd_sram_1rw` becomes one `fakeram7_2048x39`, the response slots and context queues behind `imd_sram_1r1w` become `fakeregfile_64x64` columns (`fakeregfile_128x64` at 128 trackers), and the two banks of each router output buffer become `fakeregfile_32x46` columns. Simulation and `make elab` use the wrappers' behavioural models, in which a read returns its word one cycle later and the output holds until the next read.
 
 The SDC sets the clock and gives every port other than the clock a maximum delay of 375 ps (20% of the period) and a minimum of 40 ps at the inputs and 0 ps at the outputs. Timing is OpenSTA on the synthesized netlist without wire parasitics. Recovery and removal checks are left out, because the reset net is unbuffered until placement, so the figures cover data pins only.
 
@@ -147,13 +147,18 @@ The SDC sets the clock and gives every port other than the clock a maximum delay
 
 | Unit | Cells | Flops | RAM bits | Worst setup slack | Worst setup path |
 |---|---|---|---|---|---|
+| Request agent (`imd_req_agent`) | 205,311 | 22,279 | 45,056 | +577 ps | `u_coalesce/buf_rem[4]` to `tracker_start_o[41]` |
+| Response router (`imd_router`, 16 ports, 1 channel) | 588,518 | 47,552 | 329,728 | +64 ps | `g_output[15].u_output/bank_used_q[1]` to `g_input[11].g_channel[0].u_fifo.count_o[3]` |
+| Scope unit (`imd_scope`) | 8,128 | 970 | 0 | +859 ps | `node_id_i[3]` to `u_count/count[12]` |
+| Transaction barriers (`imd_txbar`) | 9,236 | 1,395 | 0 | +738 ps | `done_i[101]` to `wait_start_o[54]` |
+| Bulk engine (`imd_bulk`) | 33,496 | 5,507 | 0 | +449 ps | `stream_copy_q[0]` to `read_o[1673]` |
+| Multicast stage (`imd_mcast`, 16 ports) | 30,525 | 6,720 | 0 | +766 ps | `first_i[93]` to `load_o[13]` |
+| Cluster barrier (`imd_cbar`) | 2,222 | 112 | 0 | +1,147 ps | `node_cfg_i[616]` to `group_q[24]` |
 | Control (`imd_ctrl`) | 20,441 | 4,089 | 0 | +505 ps | `u_errlog/node_extra_q[4]` to `u_errlog/node_ce_count_q[8]` |
-| Request agent (`imd_req_agent`) | not finished | | | | |
 | Target with the atomic unit (`imd_target`) | not finished | | | | |
-| Request router (`imd_router`, 16 ports, 2 channels) | not finished | | | | |
-| Response router (`imd_router`, 16 ports, 1 channel) | not finished | | | | |
+| Request router (`imd_router`, 16 ports, 2 channels, multicast) | not finished | | | | |
 
-Every figure is from `make synth`. The rows marked not finished were still in the flow's ABC mapping after about 100 minutes on a shared, heavily loaded machine, so they have no figures in this release. Placement and routing (`make pnr`) have not been run.
+Every figure is from `make synth` (one unit with `make synth-UNIT`). The response router ran with the flattening setting above. The request agent, scope unit, transaction barriers, bulk engine, multicast stage and cluster barrier ran before that setting was added, and the control unit in the previous release, before the error log's extra counts grew from four to six bits. The target was still in ABC mapping when the run was stopped, and the request router was not run again after the output buffers moved into RAM, so both have no figures in this release. In the request agent, the coalescer holds 76,341 cells (12,685 flops, most of them the lane images), the gather stage 43,700, the reassembler 64,869 (its 4 kbit assembly register and lane extraction), and the tracker 8,726. Placement and routing (`make pnr`) have not been run.
 
 ## Known issues
 
