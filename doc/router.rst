@@ -364,8 +364,8 @@ prints one ``PASS`` or ``FAIL`` line, and the run fails if any does.
      - 2 channels
    * - Uniform destinations, four-flit bursts
      - 0.75
-     - 0.807
-     - 0.798
+     - 0.806
+     - 0.793
    * - Permutation
      - 0.90
      - 1.000

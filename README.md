@@ -128,7 +128,7 @@ Figures from the runs named in the last column. The top-level figures are measur
 | Same, counted into a barrier on the data's banks | none stated | 15.6 B/cycle | `make test-top` (`copy_bandwidth`) |
 | Multicast copy of 64 KiB to 15 SMs, at 16 SMs | none stated | 31.4 B/cycle to each | `make test-top` (`copy_bandwidth`) |
 | Multicast copy of 64 KiB to 3 SMs, at 4 SMs | none stated | 31.6 B/cycle to each | `make test-top` (`copy_bandwidth`) |
-| Router alone, 16 ports, 2 channels, uniform destinations in four-flit bursts | 0.75 flit per cycle per input | 0.798 | `make test-router` |
+| Router alone, 16 ports, 2 channels, uniform destinations in four-flit bursts | 0.75 flit per cycle per input | 0.793 | `make test-router` |
 | Router alone, 16 ports, permutation | 0.90 | 1.000 | `make test-router` |
 | Message protocol model, 3 SMs and 2 addresses | no error | 569,179 states, no error | `make model` |
 | Atomic pipeline model | no error | 1,115,287 states, no error | `make model` |
