@@ -1126,6 +1126,7 @@ module imd_ctrl_harness
   task automatic test_reset_midway();
     logic    [31:0] data;
     bit             slverr;
+    logic    [11:0] first_reads[2] = '{RegWatchExpired, RegWatchWaitExpired};
     report_t        batch  [Reports];
     $display("[%s] reset in mid-traffic", Name);
     stage_block(0, 8'h7, 0, 1, 4, 1'b1);
@@ -1167,6 +1168,18 @@ module imd_ctrl_harness
     apb(1'b0, RegVersion, '0, '0, data, slverr);
     model.check("first read after reset", -1, data, ExpectVersion);
     model.check("pslverr of first read after reset", -1, 32'(slverr), 32'd0);
+    check_all();
+
+    // Read the watchdog's status in the first cycle after a reset, when nothing can have aged
+    foreach (first_reads[index]) begin
+      #0.2;
+      rst_n = 1'b0;
+      repeat (2) @(posedge clk);
+      #0.2;
+      rst_n = 1'b1;
+      model.reset();
+      read_reg(first_reads[index]);
+    end
     check_all();
 
     // Start a read while in reset; it completes after the release

@@ -164,12 +164,8 @@ Every figure is from `make synth` (one unit with `make synth-UNIT`). The respons
 
 Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
-- `copy_eight` (`make test-top`): with eight copies in flight, a ninth `dsm.bulk` is accepted at the issue port into the request agent's staging buffer, where it waits for a free copy, instead of waiting at the issue port as the specification says.
-- `exit_writes` (`make test-top`): a posted failure that no release reported stays in the scope unit after the block exits, so the next block launched on that SM shows it in its exit status.
-- `errlog` (`make test-top`): `CE_COUNT` misses corrected errors that a target reports behind another error of the same cycle, because the target does not yet name the corrected errors among its further errors and saturates their count at 15. The error log itself counts exactly (`make test-ctrl`).
-- A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but design-review row 14 asks for near link rate.
-- `make synth` has figures for the control unit only. The other units did not finish synthesis on a shared, heavily loaded machine, so no timing at 533 MHz is known for them, and no failing path has been fixed. `make pnr` has not been run.
-- The litmus tests do not yet delay a store long enough to expose a broken release. On a copy of the RTL in which a cluster release completes without waiting for its counters, `order_mp`, `order_sb`, `order_iriw` and `fence_epoch` still passed at 4 SMs, and only `fence_bulk` failed, on its memory check. The ordering checker itself flags the forbidden outcomes it is given (`order_checker`).
-- The `coverage` and `formal` CI targets are not built.
-- Mutants: 30 rows are drawn. M03 and M05 are waived as equivalent and M14 is proved equivalent by eqy. M25 survives `make test-router`, because no router test checks that a freed credit goes to the oldest waiting multicast. M09 to M12 have no verdict yet, and their outcome comes from CI's `make mutants`.
-- The request router's output buffers hold 28 flits per output, about 163 kbit of flops at 16 ports. Two interleaved one-write RAMs per output, which can take two flits in one cycle, would hold them in about half the area, but they are not built.
+- A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
+- `make synth` has no figures for the target and the request router, and the figures it has were not all taken with the same settings (see above). The response router's worst path has +64 ps before placement, which wires will likely take. `make pnr` has not been run.
+- `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
+- The `coverage` CI target is not built.
+- Mutants: 30 rows are drawn. M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy.
