@@ -1,0 +1,88 @@
+# Code and functional coverage of the 4-SM top-level tests and the unit tests
+
+COV_CONFIG := 4sm_64k
+COV_BUILD := $(BUILD)/coverage
+COV_TB := $(COV_BUILD)/Vimd_tb_top
+COV_TESTS := $(call top_cases,all)
+COV_JOBS ?= 5
+COV_TARGET ?= 90
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_SOURCES := $(TOP_TB_SOURCES) dv/tb/imd_tb_cover.sv
+COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
+
+# Unit testbenches with their own sources, top module, flags and run arguments
+COV_UNITS := router cbar ctrl secded amo_int fp
+COV_UNIT_SOURCES_router := $(ROUTER_SOURCES)
+COV_UNIT_SOURCES_cbar := $(CBAR_SOURCES)
+COV_UNIT_SOURCES_ctrl := $(CTRL_SOURCES)
+COV_UNIT_SOURCES_secded := dv/alu/alu_lint.vlt $(ALU_RTL) dv/alu/tb_secded.sv
+COV_UNIT_SOURCES_amo_int := dv/alu/alu_lint.vlt $(ALU_RTL) dv/alu/tb_amo_int.sv
+COV_UNIT_SOURCES_fp := dv/alu/alu_lint.vlt $(ALU_RTL) dv/alu/tb_fp.sv $(ROOT)/dv/alu/fp_reference.c
+COV_UNIT_TOP_router := imd_router_tb
+COV_UNIT_TOP_cbar := imd_cbar_tb
+COV_UNIT_TOP_ctrl := imd_ctrl_tb
+COV_UNIT_TOP_secded := tb_secded
+COV_UNIT_TOP_amo_int := tb_amo_int
+COV_UNIT_TOP_fp := tb_fp
+COV_UNIT_FLAGS_ctrl := $(CTRL_FLAGS) $(CONFIG_DEFINES)
+COV_UNIT_FLAGS_secded := -CFLAGS "$(ALU_C_FLAGS)"
+COV_UNIT_FLAGS_amo_int := -CFLAGS "$(ALU_C_FLAGS)"
+COV_UNIT_FLAGS_fp := -CFLAGS "$(ALU_C_FLAGS)"
+COV_UNIT_ARGS_secded := +seed=$(ALU_SEED)
+COV_UNIT_ARGS_amo_int := +seed=$(ALU_SEED)
+COV_UNIT_ARGS_fp := +seed=$(ALU_SEED)
+
+COV_RUNS := $(COV_TESTS) $(addprefix unit_,$(COV_UNITS))
+COV_TOP_RESULTS := $(patsubst %,$(COV_BUILD)/run/%/result,$(COV_TESTS))
+COV_UNIT_RESULTS := $(patsubst %,$(COV_BUILD)/run/unit_%/result,$(COV_UNITS))
+COV_UNIT_TBS := $(patsubst %,$(COV_BUILD)/unit_%/Vtb,$(COV_UNITS))
+
+.PHONY: coverage coverage-run
+
+# Tests that fail stop at $fatal and write no data, so only passing tests count
+coverage:
+	@rm -rf $(COV_BUILD)/run $(COV_BUILD)/merged.dat $(COV_BUILD)/merged.info
+	@$(MAKE) --no-print-directory -k -j$(COV_JOBS) coverage-run || true
+	@dats=$$(ls $(COV_BUILD)/run/*/coverage.dat 2>/dev/null); \
+	  echo "coverage: merging $$(echo $$dats | wc -w) data files"; \
+	  [ -z "$$dats" ] || verilator_coverage --write $(COV_BUILD)/merged.dat $$dats > /dev/null
+	@python3 dv/coverage/report.py --data $(COV_BUILD)/merged.dat --exclusions $(COV_EXCLUSIONS) \
+	  --runs $(COV_BUILD)/run --tests "$(COV_RUNS)" --target $(COV_TARGET) \
+	  --misses $(COV_BUILD)/misses.txt
+
+coverage-run: $(COV_TOP_RESULTS) $(COV_UNIT_RESULTS)
+
+# Only the RTL is instrumented, so the testbench compiles as in the plain build
+$(COV_TB): $(TOP_TB_DEPS) $(TOP_RTL_DEPS) dv/tb/imd_tb_cover.sv dv/coverage/coverage.vlt
+	@mkdir -p $(COV_BUILD)
+	@echo "coverage: building the $(COV_CONFIG) testbench"
+	@rm -f $@
+	@$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(COV_FLAGS) --binary $(TOP_DEFINES_$(COV_CONFIG)) \
+	  $(TOP_RTL) $(COV_SOURCES) -Mdir $(COV_BUILD)/obj -o ../Vimd_tb_top \
+	  > $(COV_BUILD)/build.log 2>&1 || \
+	  { tail -20 $(COV_BUILD)/build.log; echo "coverage: build failed, see build/coverage/build.log"; exit 1; }
+
+$(COV_UNIT_TBS): $(COV_BUILD)/unit_%/Vtb: dv/coverage/coverage.vlt $(TOP_RTL_DEPS) $(wildcard dv/*/*.sv dv/alu/*.c)
+	@mkdir -p $(@D)
+	@echo "coverage: building the $* unit testbench"
+	@$(VERILATOR) --binary $(VERILATOR_FLAGS) $(COV_FLAGS) --timescale 1ns/1ps $(COV_UNIT_FLAGS_$*) \
+	  --top-module $(COV_UNIT_TOP_$*) -Mdir $(@D)/obj -o ../Vtb $(COV_UNIT_SOURCES_$*) \
+	  > $(@D)/build.log 2>&1 || \
+	  { tail -20 $(@D)/build.log; echo "coverage: build of $* failed, see $(@D)/build.log"; exit 1; }
+
+# Run one top-level test in its own folder, where the simulator leaves coverage.dat
+$(COV_TOP_RESULTS): $(COV_BUILD)/run/%/result: $(COV_TB)
+	@mkdir -p $(@D)
+	@seed=$(call top_case_field,$*,$*,3); extra="$(subst ;, ,$(call top_case_field,$*,$*,5))"; \
+	  test=$(call top_case_field,$*,$*,2); \
+	  echo "coverage: running $* (seed $$seed)"; \
+	  cd $(@D) && timeout $(TOP_TIMEOUT) $(COV_TB) +test=$$test +label=$* +seed=$$seed \
+	    +config=$(COV_CONFIG) $$extra > run.log 2>&1; \
+	  line=$$(grep -E '^(PASS|FAIL) ' run.log | tail -1); \
+	  echo "$${line:-FAIL $* $(COV_CONFIG): no result line}" | tee result
+
+$(COV_UNIT_RESULTS): $(COV_BUILD)/run/unit_%/result: $(COV_BUILD)/unit_%/Vtb
+	@mkdir -p $(@D)
+	@echo "coverage: running the $* unit testbench"
+	@cd $(@D) && timeout $(TOP_TIMEOUT) $(COV_BUILD)/unit_$*/Vtb $(COV_UNIT_ARGS_$*) > run.log 2>&1 \
+	  && echo "PASS unit_$*" | tee result || echo "FAIL unit_$*: exit $$?, see $(@D)/run.log" | tee result
