@@ -416,6 +416,67 @@ The all-to-all figure depends on the random destinations. An earlier
 build gave a worst SM of 72.1% with the same seed, so the design sits at
 the target and some destination patterns can fall below it.
 
+Coverage
+========
+
+The coverage build is the ``4sm_64k`` testbench compiled with Verilator's
+line coverage and the cover points of ``dv/tb/imd_tb_cover.sv``, which is
+bound into ``imd_tb_top`` only in this build. It runs the tests of the
+group ``all``. The router, cluster barrier, control, SECDED and atomic ALU
+testbenches are compiled with line coverage too and add their data. You
+run everything with::
+
+    make coverage
+
+Each test runs in its own folder under ``build/coverage/run``, where the
+simulator writes ``coverage.dat``. A test that fails stops at ``$fatal``
+and leaves no data, so only passing tests count, and the report names the
+tests without data. The data files are merged by ``verilator_coverage``,
+and ``dv/coverage/report.py`` prints one row per RTL file and the totals
+from the merged file. The testbench files are not
+instrumented (``dv/coverage/coverage.vlt``), so the coverage build takes
+about as long as the plain one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - File in ``build/coverage``
+     - Content
+   * - ``merged.dat``
+     - Merged Verilator coverage data of every passing test
+   * - ``misses.txt``
+     - Every missed line and branch with its source text, files with
+       the most misses first
+   * - ``run/<test>/run.log``
+     - Output of one test
+
+Lines and branches
+------------------
+
+The points of every instance of a module are merged. A line counts as
+hit when any coverage point that spans it was reached. The branches are
+both arms of every ``if`` and conditional operator and every ``case``
+arm, as Verilator marks them. Both figures are taken over every file in
+``rtl/`` and must reach 90%.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line, as
+a file pattern, the lines and a reason. The lines are either a
+preprocessor region, from the directive to its ``else`` or ``endif``, or
+the exact text of a source line. A rule that matches nothing fails the
+report, so a rule cannot outlive the code it was written for. Reachable
+logic is never excluded.
+
+Cover points
+------------
+
+Each named ``cover property`` and each coverpoint and cross of the
+covergroups in ``imd_tb_cover`` is one cover point. A cover property is
+hit when it matched at least once, and a coverpoint or cross when every
+one of its bins was sampled. The counts are read from ``merged.dat``,
+because ``get_coverage()`` returns 0 in Verilator. Every cover point must
+be hit.
+
 Known failures
 ==============
 

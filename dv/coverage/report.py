@@ -5,7 +5,6 @@ import argparse
 import fnmatch
 import os
 import re
-import subprocess
 import sys
 from collections import defaultdict
 
@@ -17,25 +16,46 @@ def relative(path):
     return os.path.relpath(os.path.abspath(os.path.join(ROOT, path)), ROOT)
 
 
-def read_lcov(info_path):
-    """Return {file: (lines {line: count}, branches {(line, block, name): count})}."""
-    files = {}
-    lines = branches = None
-    with open(info_path) as handle:
+def parse_data(dat_path):
+    """Yield the keys and count of every coverage point of a Verilator data file."""
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(dat_path, errors="replace") as handle:
         for raw in handle:
-            raw = raw.strip()
-            if raw.startswith("SF:"):
-                name = relative(raw[3:])
-                lines, branches = files.setdefault(name, ({}, {}))
-            elif raw.startswith("DA:"):
-                number, count = raw[3:].split(",")[:2]
-                number = int(number)
-                lines[number] = max(lines.get(number, 0), int(count))
-            elif raw.startswith("BRDA:"):
-                number, block, name, count = raw[5:].split(",", 3)
-                key = (int(number), block, name)
-                count = 0 if count == "-" else int(count)
-                branches[key] = branches.get(key, 0) + count
+            match = pattern.match(raw.rstrip("\n"))
+            if match:
+                items = match.group(1).split("\x01")
+                yield dict(item.split("\x02", 1) for item in items if "\x02" in item), int(match.group(2))
+
+
+def source_lines(spec, first):
+    """Expand a point's line list such as 117,119,126-131."""
+    lines = {first}
+    for part in filter(None, spec.split(",")):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def read_code(dat_path):
+    """Return {file: (lines {line: hit}, branches {(line, column, arm): hit})} of the RTL.
+
+    Points of every instance are merged. A line is hit when any point that covers it was reached.
+    The branches are both arms of every if and conditional operator and every case arm.
+    """
+    files = {}
+    for keys, count in parse_data(dat_path):
+        if keys.get("t") not in ("line", "branch"):
+            continue
+        name = relative(keys["f"])
+        if not (name.startswith("rtl/") and name.endswith(".sv")):
+            continue
+        lines, branches = files.setdefault(name, ({}, {}))
+        first = int(keys["l"])
+        for line in source_lines(keys.get("S", ""), first):
+            lines[line] = lines.get(line, False) or count > 0
+        if keys["t"] == "branch" or keys.get("o") == "case":
+            key = (first, int(keys.get("n", 0)), keys.get("o", ""))
+            branches[key] = branches.get(key, False) or count > 0
     return files
 
 
@@ -43,22 +63,15 @@ def read_points(dat_path):
     """Return the user cover points and covergroup bins of the merged data file."""
     properties = defaultdict(int)
     groups = defaultdict(dict)
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
-    with open(dat_path, errors="replace") as handle:
-        for raw in handle:
-            match = pattern.match(raw.rstrip("\n"))
-            if not match:
-                continue
-            keys = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
-            count = int(match.group(2))
-            if not keys.get("f", "").endswith(COVER_FILE):
-                continue
-            if keys.get("t") == "user":
-                properties[keys["o"]] += count
-            elif keys.get("t") == "covergroup":
-                group, point, bin_name = keys["h"].split(".", 2)
-                bins = groups[f"{group}.{point}"]
-                bins[bin_name] = bins.get(bin_name, 0) + count
+    for keys, count in parse_data(dat_path):
+        if not keys.get("f", "").endswith(COVER_FILE):
+            continue
+        if keys.get("t") == "user":
+            properties[keys["o"]] += count
+        elif keys.get("t") == "covergroup":
+            group, point, bin_name = keys["h"].split(".", 2)
+            bins = groups[f"{group}.{point}"]
+            bins[bin_name] = bins.get(bin_name, 0) + count
     return properties, groups
 
 
@@ -146,12 +159,8 @@ def main():
         print("FAIL coverage: no merged data file")
         return 1
 
-    # Convert the merged data to line and branch records
-    info = os.path.splitext(args.data)[0] + ".info"
-    subprocess.run(["verilator_coverage", "--write-info", info, args.data], check=True,
-                   stdout=subprocess.DEVNULL)
-    files = {name: data for name, data in read_lcov(info).items()
-             if name.startswith("rtl/") and name.endswith(".sv")}
+    # Read the line and branch points of the RTL
+    files = read_code(args.data)
     if not files:
         problems.append("no RTL line data")
 
@@ -171,8 +180,8 @@ def main():
         skip = excluded.get(name, {})
         kept_lines = {n: c for n, c in lines.items() if n not in skip}
         kept_branches = {k: c for k, c in branches.items() if k[0] not in skip}
-        counts = (sum(1 for c in kept_lines.values() if c), len(kept_lines),
-                  sum(1 for c in kept_branches.values() if c), len(kept_branches),
+        counts = (sum(kept_lines.values()), len(kept_lines),
+                  sum(kept_branches.values()), len(kept_branches),
                   len(set(lines) & set(skip)))
         rows.append((name, counts))
         totals = [a + b for a, b in zip(totals, counts)]
