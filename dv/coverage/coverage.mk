@@ -41,7 +41,7 @@ COV_UNIT_TBS := $(patsubst %,$(COV_BUILD)/unit_%/Vtb,$(COV_UNITS))
 
 # Tests that fail stop at $fatal and write no data, so only passing tests count
 coverage:
-	@rm -rf $(COV_BUILD)/run $(COV_BUILD)/merged.dat $(COV_BUILD)/merged.info
+	@rm -rf $(COV_BUILD)/run $(COV_BUILD)/merged.dat
 	@$(MAKE) --no-print-directory -k -j$(COV_JOBS) coverage-run || true
 	@dats=$$(ls $(COV_BUILD)/run/*/coverage.dat 2>/dev/null); \
 	  echo "coverage: merging $$(echo $$dats | wc -w) data files"; \

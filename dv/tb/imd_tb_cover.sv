@@ -46,6 +46,7 @@ module imd_tb_cover
 
   localparam logic [ApbAddrW-1:0] RegErrStatus = 12'h030;
   localparam logic [ApbAddrW-1:0] RegLaunchStatus = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegErrInfo = 12'h034;
 
   // Design taps
   node_cfg_t   [Sms-1:0]      node_cfg;
@@ -54,6 +55,7 @@ module imd_tb_cover
   req_flit_t   [Sms-1:0]      inbound_flit;
   logic        [Sms-1:0]      cbar_arrive;
   logic        [Sms-1:0]      cbar_release;
+  logic        [Sms-1:0]      quiet;
 
   assign node_cfg      = imd_tb_top.u_dut.node_cfg;
   assign err           = imd_tb_top.u_dut.err;
@@ -61,6 +63,7 @@ module imd_tb_cover
   assign inbound_flit  = imd_tb_top.u_dut.req_out_flit;
   assign cbar_arrive   = imd_tb_top.u_dut.cbar_arrive;
   assign cbar_release  = imd_tb_top.u_dut.cbar_release;
+  assign quiet         = imd_tb_top.u_dut.quiet;
 
   function automatic logic [RankW-1:0] lane_rank(issue_beat_t beat, int unsigned lane);
     return beat.data[32*lane+OffsetW+:RankW];
@@ -109,7 +112,9 @@ module imd_tb_cover
   logic        [Sms-1:0]           command_next;
   logic        [Sms-1:0]           command;
   logic        [Sms-1:0]           first_command;
-  logic        [Sms-1:0]           held_from_reset;
+  logic        [Sms-1:0]           no_transfer_yet;
+  logic        [Sms-1:0]           was_waiting;
+  logic                            busy_before;
   logic        [Sms-1:0]           has_own;
   logic        [Sms-1:0]           has_remote;
   logic        [Sms-1:0]           multi_rank;
@@ -154,7 +159,7 @@ module imd_tb_cover
     if (!rst_n) begin
       command_next    <= '1;
       first_command   <= '1;
-      held_from_reset <= '1;
+      no_transfer_yet <= '1;
       fence_open      <= '0;
       bulk_open       <= '0;
       wait_open       <= '0;
@@ -173,7 +178,7 @@ module imd_tb_cover
 
         // Count commands and completions
         if (issue_valid[sm] && issue_ready[sm]) command_next[sm] <= issue_beat[sm].last;
-        if (!issue_valid[sm] || issue_ready[sm]) held_from_reset[sm] <= 1'b0;
+        if (issue_valid[sm] && issue_ready[sm]) no_transfer_yet[sm] <= 1'b0;
         if (command[sm]) begin
           first_command[sm] <= 1'b0;
           warp_size[issue_beat[sm].cmd.warp][sm] <= issue_beat[sm].cmd.size;
@@ -210,6 +215,12 @@ module imd_tb_cover
         corrected_held <= 1'b0;
       end
     end
+  end
+
+  // Note traffic and held requests of the previous cycle, across resets
+  always @(posedge clk) begin
+    busy_before <= issue_valid != '0 || lmem_req_valid != '0 || wrsp_valid != '0 || !(&quiet);
+    was_waiting <= issue_valid & ~issue_ready;
   end
 
   // Loads and stores
@@ -294,13 +305,12 @@ module imd_tb_cover
       bins exited = {StExited};
       bins poison = {StPoison};
     }
-    cp_check: coverpoint response_status {
-      bins rank = {StRank};
-      bins range = {StRange};
-      bins align = {StAlign};
-    }
+    cp_rank_range: coverpoint response_status {bins rank = {StRank}; bins range = {StRange};}
+    cp_align: coverpoint response_status {bins align = {StAlign};}
     cp_size: coverpoint response_size {bins size[] = {[0 : 4]};}
-    x_check_size: cross cp_check, cp_size;
+    cp_wide_size: coverpoint response_size {bins size[] = {[1 : 4]};}
+    x_rank_range_size: cross cp_rank_range, cp_size;
+    x_align_size: cross cp_align, cp_wide_size;
   endgroup
 
   covergroup cg_atomic_response;
@@ -332,7 +342,6 @@ module imd_tb_cover
       bins uncorrected = {ErrUncorrected};
       bins exited = {ErrExited};
       bins range = {ErrRange};
-      bins launch = {ErrLaunch};
       bins posted = {ErrPosted};
     }
   endgroup
@@ -469,7 +478,6 @@ module imd_tb_cover
   logic record_replaced;
   logic fence_open_any;
   logic bulk_open_any;
-  logic traffic_any;
   logic exit_open_any;
   logic issue_gap;
 
@@ -514,7 +522,6 @@ module imd_tb_cover
     fence_open_any = 1'b0;
     bulk_open_any = 1'b0;
     exit_open_any = |(exit_req & ~exit_ack);
-    traffic_any = |issue_valid || |lmem_req_valid || |wrsp_valid;
     issue_gap = |(~issue_valid & ~command_next);
     cbar_all_arrive = &cbar_arrive;
     record_replaced = 1'b0;
@@ -665,6 +672,8 @@ module imd_tb_cover
   c_rank_into_other_cluster: cover property (@(posedge clk) disable iff (!rst_n) rank_into_other_cluster);
   c_launch_done: cover property (@(posedge clk) disable iff (!rst_n)
     psel && penable && pready && !pwrite && paddr == RegLaunchStatus && prdata[1:0] == 2'd1);
+  c_launch_logged: cover property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && pready && !pwrite && paddr == RegErrInfo && prdata[2:0] == 3'(ErrLaunch));
   c_launch_refused: cover property (@(posedge clk) disable iff (!rst_n)
     psel && penable && pready && !pwrite && paddr == RegLaunchStatus && prdata[1:0] == 2'd2);
 
@@ -678,10 +687,10 @@ module imd_tb_cover
   c_response_stall: cover property (@(posedge clk) disable iff (!rst_n) |(wrsp_valid & ~wrsp_ready));
   c_local_response_stall: cover property (@(posedge clk) disable iff (!rst_n) |(lmem_rsp_valid & ~lmem_rsp_ready));
   c_issue_beat_gap: cover property (@(posedge clk) disable iff (!rst_n) issue_gap);
-  c_reset_in_traffic: cover property (@(posedge clk) $fell(rst_n) && traffic_any);
-  c_held_through_reset: cover property (@(posedge clk) disable iff (!rst_n)
-    |(held_from_reset & issue_valid & issue_ready));
-  c_random_initial_state: cover property (@(posedge clk) $rose(rst_n) && random_initial_state);
+  c_reset_in_traffic: cover property (@(posedge clk) $fell(rst_n) && busy_before);
+  c_held_until_ready: cover property (@(posedge clk) disable iff (!rst_n)
+    |(no_transfer_yet & was_waiting & issue_valid & issue_ready));
+  c_random_initial_state: cover property (@(posedge clk) disable iff (!rst_n) random_initial_state && |command);
 
   // Fences
   c_l1_drain: cover property (@(posedge clk) disable iff (!rst_n) $rose(|l1_drain_req));
