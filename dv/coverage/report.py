@@ -82,7 +82,7 @@ def read_exclusions(path):
             text = raw.strip()
             if not text or text.startswith("#"):
                 continue
-            fields = [field.strip() for field in text.split("|")]
+            fields = [field.strip() for field in text.split(" | ")]
             if len(fields) != 3 or not all(fields):
                 sys.exit(f"FAIL coverage: {path}:{number} needs file | lines | reason")
             rules.append((number, *fields))
@@ -110,6 +110,26 @@ def region_lines(source, directive):
     return selected
 
 
+def text_lines(source, selector):
+    """Lines whose text is the selector, each with its block when the line opens one."""
+    wanted = " ".join(selector.split())
+    selected = set()
+    for number, text in enumerate(source, 1):
+        if " ".join(text.split()) != wanted:
+            continue
+        selected.add(number)
+        depth = len(re.findall(r"\bbegin\b", text)) - len(re.findall(r"\bend\b", text))
+        following = number
+        while depth > 0 and following < len(source):
+            following += 1
+            line = source[following - 1]
+            depth += len(re.findall(r"\bbegin\b", line)) - len(re.findall(r"\bend\b", line))
+            if depth <= 0 and re.match(r"\s*end\s+else\b", line):
+                break
+            selected.add(following)
+    return selected
+
+
 def excluded_lines(rules, files):
     """Map each file to its excluded lines and each rule to the lines it took."""
     excluded = defaultdict(dict)
@@ -124,8 +144,7 @@ def excluded_lines(rules, files):
             if selector.startswith("`ifndef") or selector.startswith("`ifdef"):
                 lines = region_lines(source, selector)
             else:
-                wanted = " ".join(selector.split())
-                lines = {n for n, text in enumerate(source, 1) if " ".join(text.split()) == wanted}
+                lines = text_lines(source, selector)
             instrumented = set(files[name][0]) | {key[0] for key in files[name][1]}
             lines &= instrumented
             for line in lines:
