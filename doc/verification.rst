@@ -428,6 +428,7 @@ run everything with::
 
     make coverage
 
+``make coverage COV_UNITS=`` leaves the unit testbenches out.
 Each test runs in its own folder under ``build/coverage/run``, where the
 simulator writes ``coverage.dat``. A test that fails stops at ``$fatal``
 and leaves no data, so only passing tests count, and the report names the
@@ -457,7 +458,8 @@ Lines and branches
 The points of every instance of a module are merged. A line counts as
 hit when any coverage point that spans it was reached. The branches are
 both arms of every ``if`` and conditional operator and every ``case``
-arm, as Verilator marks them. Both figures are taken over every file in
+arm, as Verilator marks them. A continuous assignment has no line point
+of its own, only the arms of its conditional operators. Both figures are taken over every file in
 ``rtl/`` and must reach 90%.
 
 Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line, as
@@ -476,6 +478,72 @@ hit when it matched at least once, and a coverpoint or cross when every
 one of its bins was sampled. The counts are read from ``merged.dat``,
 because ``get_coverage()`` returns 0 in Verilator. Every cover point must
 be hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Feature
+     - Cover points
+   * - Loads and stores
+     - ``cg_access``: every size of load and store, to the own rank and
+       to another rank, crossed
+   * - Coalescing
+     - ``cg_shape``: contiguous, strided, scattered and broadcast lanes at
+       every size, crossed. ``c_partial_warp``, ``c_several_ranks``
+   * - Ports meeting
+     - ``c_own_meets_local`` (an own-rank access and a local request in one
+       cycle), ``c_remote_meets_local_write``,
+       ``c_remote_meets_local_read``, ``c_cas_meets_local_store`` (a remote
+       CAS flit and a local store to its sector in one cycle)
+   * - ECC
+     - ``cg_error`` (corrected and uncorrectable bins),
+       ``c_poison_local_read``, ``c_record_replaced``, ``c_all_lanes_one_word``,
+       the poison bins of ``cg_load_response`` and ``cg_atomic_response``
+   * - Issue checks and errors
+     - ``cg_load_response`` (every status, rank and range errors at every
+       size, alignment errors at sizes 1 to 4), ``cg_atomic_response``,
+       ``c_mixed_lane_errors``, ``c_access_before_launch``,
+       ``c_fp64_atomic``, the exited, range and posted bins of ``cg_error``
+   * - Clusters and launch
+     - ``c_clusters_side_by_side``, ``c_rank_into_other_cluster``,
+       ``c_launch_done``, ``c_launch_refused``, ``c_launch_logged``
+   * - Registers
+     - ``cg_register`` (a read of every register), ``c_register_error``,
+       ``c_register_strobes``, ``c_register_low_bits``
+   * - Backpressure and reset
+     - ``c_response_stall``, ``c_local_response_stall``,
+       ``c_issue_beat_gap``, ``c_reset_in_traffic``, ``c_held_until_ready``,
+       ``c_random_initial_state``
+   * - Atomics
+     - ``cg_atomic``: every integer function at 32 and 64 bits and every
+       floating-point function, to the own rank and to another rank,
+       crossed
+   * - Fences
+     - ``cg_fence`` (release and acquire at every scope, crossed),
+       ``c_l1_drain``, ``c_l1_invalidate``, ``c_fence_response_stall``,
+       ``c_fence_failed``, ``c_reset_in_fence``, ``c_fence_after_reset``
+   * - Cluster barrier
+     - ``cg_completion``, ``c_cbar_all_arrive``, ``c_cbar_two_clusters``,
+       ``c_cbar_wake_several``, ``c_cbar_back_to_back`` (two releases of
+       one SM within 40 cycles)
+   * - Transaction barriers
+     - ``c_store_counted``, ``c_own_expect``, ``c_txbar_wake_several``,
+       ``c_txbar_wait_poison``, ``c_txbar_waits_full`` (64 waits parked on
+       one SM)
+   * - Bulk copies and multicast
+     - ``c_bulk_counted``, ``c_copy_multicast_all``, ``c_copy_64k``,
+       ``c_copy_bad_args``, ``c_copies_full``, ``c_copy_ninth``,
+       ``c_multicast_overlap``, ``c_reset_in_copy``
+   * - Exit
+     - ``c_exit_cas_inbound``, ``c_exit_bulk_inbound``,
+       ``c_exit_atomic_refused``, ``c_relaunch``, ``c_reset_in_exit``
+   * - Error log
+     - ``c_errors_one_node``, ``c_errors_every_node``, ``c_log_overflow``,
+       ``c_irq_raised``, ``c_irq_cleared``, ``c_log_cleared``
+
+The litmus outcomes, the ordering checker and the measurements are judged
+by the tests themselves and have no cover points.
 
 Known failures
 ==============

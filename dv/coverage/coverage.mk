@@ -11,7 +11,7 @@ COV_SOURCES := $(TOP_TB_SOURCES) dv/tb/imd_tb_cover.sv
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
 # Unit testbenches with their own sources, top module, flags and run arguments
-COV_UNITS := router cbar ctrl secded amo_int fp
+COV_UNITS ?= router cbar ctrl secded amo_int fp
 COV_UNIT_SOURCES_router := $(ROUTER_SOURCES)
 COV_UNIT_SOURCES_cbar := $(CBAR_SOURCES)
 COV_UNIT_SOURCES_ctrl := $(CTRL_SOURCES)
@@ -62,7 +62,8 @@ $(COV_TB): $(TOP_TB_DEPS) $(TOP_RTL_DEPS) dv/tb/imd_tb_cover.sv dv/coverage/cove
 	  > $(COV_BUILD)/build.log 2>&1 || \
 	  { tail -20 $(COV_BUILD)/build.log; echo "coverage: build failed, see build/coverage/build.log"; exit 1; }
 
-$(COV_UNIT_TBS): $(COV_BUILD)/unit_%/Vtb: dv/coverage/coverage.vlt $(TOP_RTL_DEPS) $(wildcard dv/*/*.sv dv/alu/*.c)
+$(COV_UNIT_TBS): $(COV_BUILD)/unit_%/Vtb: dv/coverage/coverage.vlt $(TOP_RTL_DEPS) \
+  $(wildcard dv/router/* dv/cbar/* dv/ctrl/* dv/alu/*)
 	@mkdir -p $(@D)
 	@echo "coverage: building the $* unit testbench"
 	@$(VERILATOR) --binary $(VERILATOR_FLAGS) $(COV_FLAGS) --timescale 1ns/1ps $(COV_UNIT_FLAGS_$*) \
