@@ -545,6 +545,47 @@ be hit.
 The litmus outcomes, the ordering checker and the measurements are judged
 by the tests themselves and have no cover points.
 
+Coverage results
+----------------
+
+The figures below come from one run of ``make coverage`` on the
+``4sm_64k`` build with the tests of the list, the tests ``share_over``,
+``ecc_atomic`` and ``scope_mixed`` included. The known failures
+``copy_eight``, ``errlog`` and ``exit_writes`` left no data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Data
+     - Lines
+     - Branches
+     - Cover points
+   * - Top-level and unit tests
+     - 2,996 of 3,003 (99.8%)
+     - 1,057 of 1,065 (99.2%)
+     - 86 of 87
+   * - Top-level tests alone
+     - 2,950 of 3,003 (98.2%)
+     - 1,026 of 1,065 (96.3%)
+     - 86 of 87
+   * - Target
+     - 90%
+     - 90%
+     - 87
+
+The target therefore fails on one cover point. ``c_errors_every_node``
+is reached only by ``errlog``. The lines and branches still missed are
+the own-queue refusal chosen as a target's error event and the count of
+several events in one cycle (``imd_target``, also reached only by
+``errlog``), a release merged into a waiting release of another scope, a
+posted failure taken into the release status and an acquire completion
+held by the response port (``imd_scope``), a bulk copy that reads a
+poisoned word (``imd_bulk``), a reserved ``size`` (``imd_req_coalesce``)
+and a side completion that is not the last (``imd_req_reassemble``). The
+watchdog and part of the control unit are reached only by their unit
+testbenches.
+
 Known failures
 ==============
 
