@@ -422,13 +422,13 @@ Coverage
 The coverage build is the ``4sm_64k`` testbench compiled with Verilator's
 line coverage and the cover points of ``dv/tb/imd_tb_cover.sv``, which is
 bound into ``imd_tb_top`` only in this build. It runs the tests of the
-group ``all``. The router, cluster barrier, control, SECDED and atomic ALU
-testbenches are compiled with line coverage too and add their data. You
-run everything with::
+group ``all``. You run it with::
 
     make coverage
 
-``make coverage COV_UNITS=`` leaves the unit testbenches out.
+With ``COV_WITH_UNITS=1`` the router, cluster barrier, control, SECDED
+and atomic ALU testbenches are compiled with line coverage too and add
+their data. They double the compile time of the target.
 Each test runs in its own folder under ``build/coverage/run``, where the
 simulator writes ``coverage.dat``. A test that fails stops at ``$fatal``
 and leaves no data, so only passing tests count, and the report names the
@@ -561,13 +561,13 @@ The figures below come from one run of ``make coverage`` on the
      - Lines
      - Branches
      - Cover points
-   * - Top-level and unit tests
-     - 2,996 of 3,003 (99.8%)
-     - 1,057 of 1,065 (99.2%)
-     - 86 of 87
-   * - Top-level tests alone
+   * - Top-level tests
      - 2,950 of 3,003 (98.2%)
      - 1,026 of 1,065 (96.3%)
+     - 86 of 87
+   * - Top-level and unit tests (``COV_WITH_UNITS=1``)
+     - 2,996 of 3,003 (99.8%)
+     - 1,057 of 1,065 (99.2%)
      - 86 of 87
    * - Target
      - 90%
@@ -582,9 +582,9 @@ several events in one cycle (``imd_target``, also reached only by
 posted failure taken into the release status and an acquire completion
 held by the response port (``imd_scope``), a bulk copy that reads a
 poisoned word (``imd_bulk``), a reserved ``size`` (``imd_req_coalesce``)
-and a side completion that is not the last (``imd_req_reassemble``). The
-watchdog and part of the control unit are reached only by their unit
-testbenches.
+and a side completion that is not the last (``imd_req_reassemble``). Most of
+the watchdog's passes and a part of the control unit and the error log
+are reached only by their unit testbenches.
 
 Known failures
 ==============

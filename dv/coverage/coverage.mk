@@ -1,4 +1,4 @@
-# Code and functional coverage of the 4-SM top-level tests and the unit tests
+# Code and functional coverage of the 4-SM top-level tests
 
 COV_CONFIG := 4sm_64k
 COV_BUILD := $(BUILD)/coverage
@@ -10,8 +10,10 @@ COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_SOURCES := $(TOP_TB_SOURCES) dv/tb/imd_tb_cover.sv
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
-# Unit testbenches with their own sources, top module, flags and run arguments
-COV_UNITS ?= router cbar ctrl secded amo_int fp
+# Unit testbenches with their own sources, top module, flags and run arguments. They double the
+# compile time of the target, so they join only with COV_WITH_UNITS=1.
+COV_WITH_UNITS ?= 0
+COV_UNITS ?= $(if $(filter 1,$(COV_WITH_UNITS)),router cbar ctrl secded amo_int fp)
 COV_UNIT_SOURCES_router := $(ROUTER_SOURCES)
 COV_UNIT_SOURCES_cbar := $(CBAR_SOURCES)
 COV_UNIT_SOURCES_ctrl := $(CTRL_SOURCES)
