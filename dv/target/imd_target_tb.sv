@@ -140,6 +140,7 @@ module imd_target_tb;
   int            tests_passed;
   int            tests_failed;
   int            cycle;
+  int            test_start_cycle;
 
   // Stimulus queues and driver state
   req_flit_t     ordered_q          [          $];
@@ -192,6 +193,7 @@ module imd_target_tb;
   task automatic begin_test(string name);
     test_name   = name;
     test_errors = 0;
+    test_start_cycle = cycle;
     local_captured.delete();
     acks_received.delete();
     $display("[%0d] %s: start", cycle, name);
@@ -648,6 +650,7 @@ module imd_target_tb;
   endtask
 
   function automatic req_flit_t new_flit(req_op_e op, int source, int sector, int tag);
+    /*verilator no_inline_task*/
     req_flit_t flit;
     flit = '0;
     flit.dest = MaxSms'(1) << NodeId;
@@ -680,6 +683,7 @@ module imd_target_tb;
   endfunction
 
   function automatic rsp_flit_t expected_header(req_flit_t flit, status_e status);
+    /*verilator no_inline_task*/
     rsp_flit_t want;
     want = '0;
     want.dest = flit.source;
@@ -1078,6 +1082,7 @@ module imd_target_tb;
 
   // Random stimulus
   function automatic bit [FlitBits-1:0] random_data();
+    /*verilator no_inline_task*/
     bit [FlitBits-1:0] data;
     for (int word = 0; word < FlitWords; word++) begin
       data[32*word+:32] = $urandom();
@@ -1086,6 +1091,7 @@ module imd_target_tb;
   endfunction
 
   function automatic bit [3:0] random_byte_en(int full_percent);
+    /*verilator no_inline_task*/
     int pick;
     if ($urandom_range(99) < full_percent) begin
       return 4'hf;
@@ -1167,13 +1173,14 @@ module imd_target_tb;
     $finish;
   end
 
-  // Stop a hung run
+  // Stop a hung test
+  // The limit counts from the start of each test, so that a hang ends the run early wherever it is.
   initial begin
     int limit;
     if (!$value$plusargs("cycle_limit=%d", limit)) begin
-      limit = 2_000_000;
+      limit = 200_000;
     end
-    wait (cycle >= limit);
+    wait (cycle - test_start_cycle >= limit);
     $display("FAIL target %s: cycle limit reached in %s", config_name, test_name);
     $fatal(1, "cycle limit");
   end
