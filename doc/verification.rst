@@ -552,9 +552,8 @@ Coverage results
 ----------------
 
 The figures below come from one run of ``make coverage`` on the
-``4sm_64k`` build with the tests of the list, the tests ``share_over``,
-``ecc_atomic`` and ``scope_mixed`` included. The known failures
-``copy_eight``, ``errlog`` and ``exit_writes`` left no data.
+``4sm_64k`` build with the 62 tests of the group ``all``, every one of
+which passed and left data.
 
 .. list-table::
    :header-rows: 1
@@ -565,29 +564,25 @@ The figures below come from one run of ``make coverage`` on the
      - Branches
      - Cover points
    * - Top-level tests
-     - 2,950 of 3,003 (98.2%)
-     - 1,026 of 1,065 (96.3%)
-     - 86 of 87
-   * - Top-level and unit tests (``COV_WITH_UNITS=1``)
-     - 2,996 of 3,003 (99.8%)
-     - 1,057 of 1,065 (99.2%)
-     - 86 of 87
+     - 3,007 of 3,033 (99.1%)
+     - 1,050 of 1,083 (97.0%)
+     - 87 of 87
    * - Target
      - 90%
      - 90%
      - 87
 
-The target therefore fails on one cover point. ``c_errors_every_node``
-is reached only by ``errlog``. The lines and branches still missed are
-the own-queue refusal chosen as a target's error event and the count of
-several events in one cycle (``imd_target``, also reached only by
-``errlog``), a release merged into a waiting release of another scope, a
-posted failure taken into the release status and an acquire completion
-held by the response port (``imd_scope``), a bulk copy that reads a
-poisoned word (``imd_bulk``), a reserved ``size`` (``imd_req_coalesce``)
-and a side completion that is not the last (``imd_req_reassemble``). Most of
-the watchdog's passes and a part of the control unit and the error log
-are reached only by their unit testbenches.
+The misses are these. No test reads or writes the watchdog limit and
+expiry registers (``imd_ctrl``), and some watchdog passes and error log
+saturations are reached only by their unit testbenches. No test reads a
+word with a corrected error through an atomic (``imd_atomic`` and the
+count in ``imd_target``) or copies a poisoned word (``imd_bulk``). In
+``imd_scope``, a release never arrives while a release of another scope
+waits, and an acquire completion is never held by the response port. A
+reserved ``size`` (``imd_req_coalesce``) and a side completion that is
+not the last (``imd_req_reassemble``) are never seen. The tests
+``share_over``, ``ecc_atomic`` and ``scope_mixed`` are written for some
+of these.
 
 Formal
 ======
