@@ -65,7 +65,7 @@ $(COV_TB): $(TOP_TB_DEPS) $(TOP_RTL_DEPS) dv/tb/imd_tb_cover.sv dv/coverage/cove
 	  { tail -20 $(COV_BUILD)/build.log; echo "coverage: build failed, see build/coverage/build.log"; exit 1; }
 
 $(COV_UNIT_TBS): $(COV_BUILD)/unit_%/Vtb: dv/coverage/coverage.vlt $(TOP_RTL_DEPS) \
-  $(wildcard dv/router/* dv/cbar/* dv/ctrl/* dv/alu/*)
+  $(wildcard dv/router/* dv/cbar/* dv/ctrl/* dv/alu/* dv/formal/*)
 	@mkdir -p $(@D)
 	@echo "coverage: building the $* unit testbench"
 	@$(VERILATOR) --binary $(VERILATOR_FLAGS) $(COV_FLAGS) --timescale 1ns/1ps $(COV_UNIT_FLAGS_$*) \
