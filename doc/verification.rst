@@ -564,8 +564,8 @@ which passed and left data.
      - Branches
      - Cover points
    * - Top-level tests
-     - 3,007 of 3,033 (99.1%)
-     - 1,050 of 1,083 (97.0%)
+     - 2,961 of 2,987 (99.1%)
+     - 1,037 of 1,069 (97.0%)
      - 87 of 87
    * - Target
      - 90%
@@ -578,12 +578,11 @@ saturations are reached only by their unit testbenches. No test reads a
 word with a corrected error through an atomic (``imd_atomic`` and the
 count in ``imd_target``) or copies a poisoned word (``imd_bulk``). In
 ``imd_scope``, a release never arrives while a release of another scope
-waits, and an acquire completion is never held by the response port. A
-reserved ``size`` (``imd_req_coalesce``) and a side completion that is
-not the last (``imd_req_reassemble``) are never seen. The tests
+waits, and an acquire completion is never held by the response port. A side
+completion that is not the last (``imd_req_reassemble``) is never seen. The tests
 ``share_over``, ``ecc_atomic`` and ``scope_mixed`` are written for some
 of these. Run on the same build next to the 62, they pass and raise the
-figures to 99.3% of the lines and 97.1% of the branches.
+figures to 99.3% of the lines and 97.2% of the branches.
 
 Formal
 ======
