@@ -419,6 +419,171 @@ The all-to-all figure depends on the random destinations. An earlier
 build gave a worst SM of 72.1% with the same seed, so the design sits at
 the target and some destination patterns can fall below it.
 
+Coverage
+========
+
+The coverage build is the ``4sm_64k`` testbench compiled with Verilator's
+line coverage and the cover points of ``dv/tb/imd_tb_cover.sv``, which is
+bound into ``imd_tb_top`` only in this build. It runs the tests of the
+group ``all``. You run it with::
+
+    make coverage
+
+With ``COV_WITH_UNITS=1`` the router, cluster barrier, control, SECDED
+and atomic ALU testbenches are compiled with line coverage too and add
+their data. They double the compile time of the target.
+Each test runs in its own folder under ``build/coverage/run``, where the
+simulator writes ``coverage.dat``. A test that fails stops at ``$fatal``
+and leaves no data, so only passing tests count, and the report names the
+tests without data. The data files are merged by ``verilator_coverage``,
+and ``dv/coverage/report.py`` prints one row per RTL file and the totals
+from the merged file. The testbench files are not
+instrumented (``dv/coverage/coverage.vlt``), so the coverage build takes
+about as long as the plain one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - File in ``build/coverage``
+     - Content
+   * - ``merged.dat``
+     - Merged Verilator coverage data of every passing test
+   * - ``misses.txt``
+     - Every missed line and branch with its source text, files with
+       the most misses first
+   * - ``run/<test>/run.log``
+     - Output of one test
+
+Lines and branches
+------------------
+
+The points of every instance of a module are merged. A line counts as
+hit when any coverage point that spans it was reached. The branches are
+both arms of every ``if`` and conditional operator and every ``case``
+arm, as Verilator marks them. A continuous assignment has no line point
+of its own, only the arms of its conditional operators. Both figures are taken over every file in
+``rtl/`` and must reach 90%.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line, as
+a file pattern, the lines and a reason. The lines are either a
+preprocessor region, from the directive to its ``else`` or ``endif``, or
+the exact text of a source line. A rule that matches nothing fails the
+report, so a rule cannot outlive the code it was written for. Reachable
+logic is never excluded.
+
+Cover points
+------------
+
+Each named ``cover property`` and each coverpoint and cross of the
+covergroups in ``imd_tb_cover`` is one cover point. A cover property is
+hit when it matched at least once, and a coverpoint or cross when every
+one of its bins was sampled. The counts are read from ``merged.dat``,
+because ``get_coverage()`` returns 0 in Verilator. Every cover point must
+be hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Feature
+     - Cover points
+   * - Loads and stores
+     - ``cg_access``: every size of load and store, to the own rank and
+       to another rank, crossed
+   * - Coalescing
+     - ``cg_shape``: contiguous, strided, scattered and broadcast lanes at
+       every size, crossed. ``c_partial_warp``, ``c_several_ranks``
+   * - Ports meeting
+     - ``c_own_meets_local`` (an own-rank access and a local request in one
+       cycle), ``c_remote_meets_local_write``,
+       ``c_remote_meets_local_read``, ``c_cas_meets_local_store`` (a remote
+       CAS flit and a local store to its sector in one cycle)
+   * - ECC
+     - ``cg_error`` (corrected and uncorrectable bins),
+       ``c_poison_local_read``, ``c_record_replaced``, ``c_all_lanes_one_word``,
+       the poison bins of ``cg_load_response`` and ``cg_atomic_response``
+   * - Issue checks and errors
+     - ``cg_load_response`` (every status, rank and range errors at every
+       size, alignment errors at sizes 1 to 4), ``cg_atomic_response``,
+       ``c_mixed_lane_errors``, ``c_access_before_launch``,
+       ``c_fp64_atomic``, the exited, range and posted bins of ``cg_error``
+   * - Clusters and launch
+     - ``c_clusters_side_by_side``, ``c_rank_into_other_cluster``,
+       ``c_launch_done``, ``c_launch_refused``, ``c_launch_logged``
+   * - Registers
+     - ``cg_register`` (a read of every register), ``c_register_error``,
+       ``c_register_strobes``, ``c_register_low_bits``
+   * - Backpressure and reset
+     - ``c_response_stall``, ``c_local_response_stall``,
+       ``c_issue_beat_gap``, ``c_reset_in_traffic``, ``c_held_until_ready``,
+       ``c_random_initial_state``
+   * - Atomics
+     - ``cg_atomic``: every integer function at 32 and 64 bits and every
+       floating-point function, to the own rank and to another rank,
+       crossed
+   * - Fences
+     - ``cg_fence`` (release and acquire at every scope, crossed),
+       ``c_l1_drain``, ``c_l1_invalidate``, ``c_fence_response_stall``,
+       ``c_fence_failed``, ``c_reset_in_fence``, ``c_fence_after_reset``
+   * - Cluster barrier
+     - ``cg_completion``, ``c_cbar_all_arrive``, ``c_cbar_two_clusters``,
+       ``c_cbar_wake_several``, ``c_cbar_back_to_back`` (two releases of
+       one SM within 40 cycles)
+   * - Transaction barriers
+     - ``c_store_counted``, ``c_own_expect``, ``c_txbar_wake_several``,
+       ``c_txbar_wait_poison``, ``c_txbar_waits_full`` (64 waits parked on
+       one SM)
+   * - Bulk copies and multicast
+     - ``c_bulk_counted``, ``c_copy_multicast_all``, ``c_copy_64k``,
+       ``c_copy_bad_args``, ``c_copies_full``, ``c_copy_ninth``,
+       ``c_multicast_overlap``, ``c_reset_in_copy``
+   * - Exit
+     - ``c_exit_cas_inbound``, ``c_exit_bulk_inbound``,
+       ``c_exit_atomic_refused``, ``c_relaunch``, ``c_reset_in_exit``
+   * - Error log
+     - ``c_errors_one_node``, ``c_errors_every_node``, ``c_log_overflow``,
+       ``c_irq_raised``, ``c_irq_cleared``, ``c_log_cleared``
+
+The litmus outcomes, the ordering checker and the measurements are judged
+by the tests themselves and have no cover points.
+
+Coverage results
+----------------
+
+The figures below come from one run of ``make coverage`` on the
+``4sm_64k`` build with the 62 tests of the group ``all``, every one of
+which passed and left data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Data
+     - Lines
+     - Branches
+     - Cover points
+   * - Top-level tests
+     - 2,961 of 2,987 (99.1%)
+     - 1,037 of 1,069 (97.0%)
+     - 87 of 87
+   * - Target
+     - 90%
+     - 90%
+     - 87
+
+The misses are these. No test reads or writes the watchdog limit and
+expiry registers (``imd_ctrl``), and some watchdog passes and error log
+saturations are reached only by their unit testbenches. No test reads a
+word with a corrected error through an atomic (``imd_atomic`` and the
+count in ``imd_target``) or copies a poisoned word (``imd_bulk``). In
+``imd_scope``, a release never arrives while a release of another scope
+waits, and an acquire completion is never held by the response port. A side
+completion that is not the last (``imd_req_reassemble``) is never seen. The tests
+``share_over``, ``ecc_atomic`` and ``scope_mixed`` are written for some
+of these. Run on the same build next to the 62, they pass and raise the
+figures to 99.3% of the lines and 97.2% of the branches.
+
 Formal
 ======
 
