@@ -37,7 +37,7 @@ VERILATOR_FLAGS := $(VERILATOR_CORE_FLAGS) -CFLAGS -O1
 export ROOT BUILD CONFIG_DEFINES CONFIG_GIVEN RTL_F VERILATOR VERILATOR_FLAGS VERILATOR_CORE_FLAGS \
   CLUSTER_SMS SMEM_KIB BANKS TRACKERS FEATURES BUILD_JOBS
 
-.PHONY: all lint elab test test-units ci model mutants formal synth pnr clean
+.PHONY: all lint elab test test-units ci model mutants formal coverage synth pnr clean
 
 all: lint test elab
 
@@ -48,6 +48,7 @@ include dv/ctrl/ctrl.mk
 include dv/cbar/cbar.mk
 include dv/formal/formal.mk
 include dv/top.mk
+include dv/coverage/coverage.mk
 include model/model.mk
 include dv/mutants/mutants.mk
 
@@ -98,7 +99,8 @@ ci:
 	stage "lint, elab and formal" $(MAKE) --no-print-directory -k -j$(STATIC_JOBS) lint elab formal \
 	  > $(BUILD)/ci-static.log 2>&1 & \
 	static=$$!; \
-	stage test $(MAKE) --no-print-directory -k -j$(TEST_JOBS) test TOP_BUILD_JOBS=$(TEST_JOBS) \
+	stage "test and coverage" $(MAKE) --no-print-directory -k -j$(TEST_JOBS) test coverage \
+	  TOP_BUILD_JOBS=$(TEST_JOBS) COV_JOBS=$(TEST_JOBS) \
 	  || failed=1; \
 	stage mutants $(MAKE) --no-print-directory -k mutants MUTANT_JOBS=$(TEST_JOBS) || failed=1; \
 	wait $$static || failed=1; cat $(BUILD)/ci-static.log; \
