@@ -69,10 +69,11 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuz
 | `make elab` | Yosys reads the default and 4-SM builds, checks the top level and the first node (every node is the same module), and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | the top-level tests on every build of the matrix, and the unit testbenches (router, target with atomic pipeline, arithmetic and SECDED, control, cluster barrier) |
 | `make formal` | the SymbiYosys proofs of `dv/formal` and a check that each proof finds the faults of `dv/formal/faults.tsv` |
+| `make coverage` | the 4-SM top-level tests on a build with line and functional coverage, reported on the RTL against 90% of lines and branches and the test plan's cover points, exclusions with their reasons in `dv/coverage/exclusions.txt` |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test on a copy of the RTL or proved equivalent by eqy |
 | `make model` | the two Murphi protocol models (outside CI; installs rumur) |
 
-`make ci` runs `lint`, `elab` and `formal` beside `test`, then `mutants`, and prints the time of each stage. It runs one job per core, but no more than one per 3 GB of memory, because a 16-SM lint or elaboration takes about 3 GB. Set `CI_JOBS` to change the count.
+`make ci` runs `lint`, `elab` and `formal` beside `test` and `coverage`, then `mutants`, and prints the time of each stage. It runs one job per core, but no more than one per 3 GB of memory, because a 16-SM lint or elaboration takes about 3 GB. Set `CI_JOBS` to change the count.
 
 The top-level matrix runs every test of `dv/tests/cases/top_tests.txt` on the 2-, 4-, 7- and 8-SM builds. The 16-SM build runs the throughput measurements (`alltoall`, `permutation`, `share`), `latency`, `random`, the litmus shapes (`order_mp`, `order_sb`, `order_iriw`, `order_cbar`, `order_txbar`), `cbar_latency`, `mcast16k` and `copy_bandwidth`. To run a few tests of one build, name them, for example `make test-top TOP_CONFIGS=4sm_64k TOP_ONLY=random,sizes`.
 
@@ -167,5 +168,7 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 - A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
 - `make synth` has no figures for the target and the request router, and the figures it has were not all taken with the same settings (see above). The response router's worst path has +64 ps before placement, which wires will likely take. `make pnr` has not been run.
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
-- The `coverage` CI target is not built.
-- Mutants: 30 rows are drawn. M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy.
+- `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). No top-level test writes the watchdog limits, copies a poisoned source word, or sends a release while a release of another scope waits.
+- The reference model drops the poison result of the source read of a bulk copy, so no test checks that a copy of a poisoned word completes with `StPoison`.
+- The request agent refuses an instruction whose size field is above 4 whatever its operation, although fences, copies and barriers do not use that field. No test covers it.
+- Mutants: 30 rows are drawn. M17 survives (`dv/known_failures.txt` gives the reason), and no test or proof was found for it. M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy.
