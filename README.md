@@ -170,4 +170,4 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
 - `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). No top-level test writes the watchdog limits, copies a poisoned source word, or sends a release while a release of another scope waits.
 - The reference model drops the poison result of the source read of a bulk copy, so no test checks that a copy of a poisoned word completes with `StPoison`.
-- Mutants: 30 rows are drawn. M17 survives (`dv/known_failures.txt` gives the reason), and no test or proof was found for it. M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy.
+- Mutants: 30 rows were drawn, and M02 has left the table because its line is gone. M07, M15, M17, M19 and M20 survive (`dv/known_failures.txt` gives each reason). M07 and M15 now name tests that should kill them (`copy_eight`, and the posted-failure tests), not yet confirmed. M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy, and the rest are killed (`make mutants`).
