@@ -134,9 +134,12 @@ task automatic test_bulk();
     bad.push_back(bulk_instr(sm, rank_bit(0), 0, half, 64));
     bad[$].txbar_en = 1'b1;
     bad[$].txbar    = OffsetW'(half + 4);
-    bad.push_back(bulk_instr(sm, rank_bit(0), 0, half, 64));
-    bad[$].txbar_en = 1'b1;
-    bad[$].txbar    = OffsetW'(MemBytes);
+    // A barrier past the end can be named only where the offset field reaches past the memory
+    if (MemBytes < (1 << OffsetW)) begin
+      bad.push_back(bulk_instr(sm, rank_bit(0), 0, half, 64));
+      bad[$].txbar_en = 1'b1;
+      bad[$].txbar    = OffsetW'(MemBytes);
+    end
     if (size > 1) bad.push_back(bulk_instr(sm, rank_bit(0) | rank_bit(size), 0, half, 64));
     foreach (bad[i]) begin
       instr_t one[$];
