@@ -12,15 +12,24 @@ Run every row, or the rows named, against its test:
     python3 scripts/mutants.py run [--jobs N] [M09 M10 ...]
 
 The test column is a make call in a copy of the tree, or "eqy" for an equivalence proof of the
-mutated module against the original with the settings in dv/mutants/<id>.eqy. A row whose
-line has moved is found by its old text in the same file and its line number is updated in
-the table. A row leaves the table only when its text is gone from the file or the mutated RTL
-does not build.
+mutated module against the original with the settings in dv/mutants/<id>.eqy. The tests of a
+TOP_ONLY or TOP_CASES list run one at a time in their order, and the first that fails kills
+the mutant, so each list starts with its cheapest killer. Under make -j the builds and tests
+take their slots from make's job server.
+
+A row whose line has moved is found by its old text in the same file and its line number is
+updated in the table. Where the text repeats, the row's anchor (the nearest line above it that
+appears once in the file) picks the copy. Record the anchors of rows still at their lines with
+
+    python3 scripts/mutants.py anchor
+
+A row leaves the table only when its text is gone from the file or the mutated RTL does not
+build.
 """
-import argparse, concurrent.futures, csv, hashlib, os, re, shutil, signal, subprocess, sys
+import argparse, concurrent.futures, csv, hashlib, os, re, shutil, signal, subprocess, sys, threading
 
 TABLE = "dv/mutants/mutants.tsv"
-FIELDS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver", "anchor"]
 WORK = os.path.abspath(os.path.join("build", "mutants"))
 LINT_BUILD = "rtl/build_4sm_64k.f"
 
@@ -130,9 +139,14 @@ def draw(args):
             mutant = mutate(text, order)
             if mutant is None or mutant == text or (path, text.strip()) in taken_text:
                 continue
+            lines = open(path).read().split("\n")
+            mark = anchor_of(lines, int(number))
+            if below_anchor(lines, mark, text.strip()) != int(number):
+                mark = ""
             added.append({"id": f"M{next_id:02d}", "unit": args.unit, "class": klass,
                           "file": path, "line": number, "old": text.strip(),
-                          "new": mutant.strip(), "test": args.test, "waiver": ""})
+                          "new": mutant.strip(), "test": args.test, "waiver": "",
+                          "anchor": mark})
             taken_text.add((path, text.strip()))
             next_id += 1
             want -= 1
@@ -159,23 +173,71 @@ def snapshot():
     return tree
 
 
+def anchor_of(lines, number):
+    """Return the nearest line above a line that appears once in the file, stripped."""
+    counts = {}
+    for text in lines:
+        counts[text.strip()] = counts.get(text.strip(), 0) + 1
+    for index in range(number - 2, -1, -1):
+        text = lines[index].strip()
+        if text and counts[text] == 1:
+            return text
+    return ""
+
+
+def below_anchor(lines, anchor, old):
+    """Return the first line with the old text below the anchor, or None."""
+    starts = [index for index, text in enumerate(lines) if text.strip() == anchor]
+    if len(starts) != 1:
+        return None
+    for index in range(starts[0] + 1, len(lines)):
+        if lines[index].strip() == old:
+            return index + 1
+    return None
+
+
 def locate(row, tree):
-    """Find the row's old text: at its line, else moved to a unique line of the same file."""
+    """Find the row's old text: at its line, else below its anchor, else the nearest copy."""
     path = os.path.join(tree, row["file"])
     if not os.path.exists(path):
         return None, f"{row['file']} is gone"
     lines = open(path).read().split("\n")
     recorded = int(row["line"])
-    if recorded <= len(lines) and lines[recorded - 1].strip() == row["old"]:
-        return recorded, ""
     matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
     if not matches:
         return None, f"its text is gone from {row['file']}"
     if len(matches) == 1:
-        return matches[0], f"moved from line {recorded} to {matches[0]}"
+        found = matches[0]
+        return found, "" if found == recorded else f"moved from line {recorded} to {found}"
+
+    # Repeated text is found below the anchor, the nearest line above it that appears once
+    anchored = below_anchor(lines, row["anchor"], row["old"]) if row.get("anchor") else None
+    if anchored:
+        return anchored, "" if anchored == recorded else (
+            f"moved from line {recorded} to {anchored}, found below its anchor")
+    if recorded <= len(lines) and lines[recorded - 1].strip() == row["old"]:
+        return recorded, ""
     nearest = min(matches, key=lambda number: abs(number - recorded))
     return nearest, (f"moved from line {recorded}, text found on lines "
-                     f"{', '.join(map(str, matches))}, nearest {nearest} taken")
+                     f"{', '.join(map(str, matches))} and not below an anchor, nearest {nearest} taken")
+
+
+def anchor(args):
+    """Record the anchor of every row whose text is still at its recorded line."""
+    rows = read_table()
+    for row in rows:
+        lines = open(row["file"]).read().split("\n")
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            print(f"anchor: {row['id']} is not at {row['file']}:{number}, left without anchor")
+            continue
+        mark = anchor_of(lines, number)
+        if not mark or below_anchor(lines, mark, row["old"]) != number:
+            print(f"anchor: {row['id']} has no anchor that finds line {number}")
+            continue
+        row["anchor"] = mark
+    write_table([{field: row.get(field) or "" for field in FIELDS} for row in rows])
+    return 0
 
 
 def copy_tree(tree, work):
@@ -262,21 +324,67 @@ def lint(work):
     return errors[0] if errors else None
 
 
+class Slots:
+    """Job slots: those of the calling make's job server, else a fixed count.
+
+    The first slot is the one make gave this script. Each further slot is a token read from the
+    job server's fifo and written back when its work ends, so the builds and tests started here
+    share the caller's limit.
+    """
+
+    def __init__(self, count):
+        self.fd = None
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match and os.path.exists(match.group(1)):
+            self.fd = os.open(match.group(1), os.O_RDWR)
+        self.own = threading.Semaphore(1 if self.fd is not None else max(1, count))
+
+    def acquire(self):
+        if self.fd is None:
+            self.own.acquire()
+            return None
+        if self.own.acquire(blocking=False):
+            return None
+        return os.read(self.fd, 1)
+
+    def release(self, token):
+        if token is None:
+            self.own.release()
+        else:
+            os.write(self.fd, token)
+
+
 def run_in_group(command, cwd, env, timeout):
-    """Run one command in its own process group; on a time-out end the whole group."""
-    process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
-    try:
-        output, _ = process.communicate(timeout=timeout)
-        return process.returncode, output, False
-    except subprocess.TimeoutExpired:
+    """Run one command in its own process group; on a time-out end the whole group.
+
+    Returns the exit code (None after a time-out), the output, whether it timed out, and the
+    CPU seconds of the command and everything it started.
+    """
+    log = os.path.join(cwd, f".run-{threading.get_ident()}.log")
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=cwd, env=env, stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
         os.killpg(process.pid, signal.SIGTERM)
-        try:
-            output, _ = process.communicate(timeout=30)
-        except subprocess.TimeoutExpired:
+        if not ended.wait(30):
             os.killpg(process.pid, signal.SIGKILL)
-            output, _ = process.communicate()
-        return None, output, True
+
+    ended = threading.Event()
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    ended.set()
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    output = open(log, errors="replace").read()
+    os.unlink(log)
+    cpu = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        return None, output, True, cpu
+    return process.returncode, output, False, cpu
 
 
 def verdict(code, output, timed_out, timeout):
@@ -296,7 +404,7 @@ def equivalence(row, gold, gate, log, timeout):
     path = os.path.join(gate, row["file"])
     module = re.search(r"^\s*module\s+(\w+)", open(path).read(), re.M)
     if not module:
-        return None, f"no module in {row['file']}", False
+        return None, f"no module in {row['file']}", False, 0.0
     # Read each tree by absolute paths from a folder that holds neither, so no path resolves
     # into the wrong tree
     proof = os.path.join(os.path.dirname(log), "proof")
@@ -304,88 +412,153 @@ def equivalence(row, gold, gate, log, timeout):
     script = os.path.join(proof, "equiv.eqy")
     extra = os.path.join(gold, "dv", "mutants", f"{row['id']}.eqy")
     if not os.path.exists(extra):
-        return None, f"no proof settings in dv/mutants/{row['id']}.eqy", False
+        return None, f"no proof settings in dv/mutants/{row['id']}.eqy", False, 0.0
     read = ("read_slang -D SYNTHESIS --dir-prefix {0}/ -f {0}/rtl/imd.f --top {1}\n"
             "prep -top {1}\n")
     with open(script, "w") as handle:
         handle.write(f"[gold]\n{read.format(gold, module.group(1))}\n")
         handle.write(f"[gate]\n{read.format(gate, module.group(1))}\n")
         handle.write(open(extra).read())
-    return run_in_group(["eqy", "-f", script, "-d", os.path.join(proof, "eqy")], proof, None,
-                        timeout)
+    return run_in_group(["eqy", "-f", script, "-d", os.path.join(proof, "eqy")], proof,
+                        dict(os.environ, TMPDIR="/tmp"), timeout)
 
 
-def run_group(rows, tree, timeout, shared):
-    """Run the rows that share one test build; yields (row, verdict, note)."""
+def test_plan(test, root):
+    """Split a row's make call into its build part, its cases file and its tests in order.
+
+    The tests are the labels of TOP_ONLY, else those of TOP_CASES, else None for a make call
+    that runs one testbench whole.
+    """
+    words = test.split()
+    base = [word for word in words if not word.startswith(("TOP_CASES=", "TOP_ONLY="))]
+    cases = next((word.split("=", 1)[1] for word in words if word.startswith("TOP_CASES=")), None)
+    only = next((word.split("=", 1)[1] for word in words if word.startswith("TOP_ONLY=")), None)
+    if only:
+        return base, cases, only.split(",")
+    if cases:
+        with open(os.path.join(root, cases)) as handle:
+            return base, cases, [line.split()[0] for line in handle
+                                 if line.strip() and not line.startswith("#")]
+    return base, None, None
+
+
+def test_call(base, cases, labels):
+    call = ["make", "--no-print-directory"] + base
+    if cases:
+        call.append(f"TOP_CASES={cases}")
+    if labels:
+        call.append(f"TOP_ONLY={','.join(labels)}")
+    return call
+
+
+def run_row(row, work, env, timeout, log):
+    """Run a row's tests in their order and stop at the first that kills the mutant."""
+    base, cases, labels = test_plan(row["test"], work)
+    spent = 0.0
+    problems = []
+    for label in labels or [None]:
+        call = test_call(base, cases, [label] if label else None)
+        code, output, timed_out, cpu = run_in_group(call, work, env, timeout)
+        spent += cpu
+        with open(log, "a") as handle:
+            handle.write(output)
+        result, note = verdict(code, output, timed_out, timeout)
+        name = label or row["test"]
+        if result == "killed":
+            return "killed", name, spent
+        if result == "no verdict":
+            problems.append(f"{name}: {note}")
+            if BUILD_FAILED.search(output):
+                break
+    if problems:
+        return "no verdict", "; ".join(problems), spent
+    return "survived", "", spent
+
+
+def run_group(rows, tree, timeout, shared, slots):
+    """Run the rows that share one test build; returns (row, verdict, note, cpu) of each."""
     key = rows[0]["_group"]
     results = []
-    if shared:
-        work = os.path.join(WORK, f"group-{key}")
-        copy_tree(tree, work)
-        select_file = selector_package(work)
+    token = slots.acquire()
+    try:
+        if shared:
+            return run_shared(rows, tree, timeout, key, slots)
         for row in rows:
-            replace_line(work, row, row["_number"], row["_guarded"])
-        env = dict(os.environ, BUILD=os.path.join(work, "build"), ROOT=work)
-
-        # Build once and check that the copy passes every test with no mutant selected
-        with open(select_file, "w") as handle:
-            handle.write("0\n")
-        print(f"mutants: building {key} with {len(rows)} mutants, none selected", flush=True)
-        tests = sorted({row["test"] for row in rows})
-        for test in tests:
-            code, output, timed_out = run_in_group(["make", "--no-print-directory"] +
-                                                   test.split(), work, env, timeout)
-            open(os.path.join(work, "baseline.log"), "a").write(output)
-            result, note = verdict(code, output, timed_out, timeout)
-            if BUILD_FAILED.search(output):
-                print(f"mutants: shared build of {key} failed, building each row alone",
-                      flush=True)
-                return run_group(rows, tree, timeout, False)
-            if result != "survived":
-                note = note or f"the copy with no mutant selected fails {test}"
-                return [(row, "no verdict", note) for row in rows]
-
-        # Select each mutant in turn
-        for row in rows:
-            with open(select_file, "w") as handle:
-                handle.write(f"{int(row['id'][1:])}\n")
-            print(f"mutants: running {row['id']} in the shared build of {key}", flush=True)
-            code, output, timed_out = run_in_group(["make", "--no-print-directory"] +
-                                                   row["test"].split(), work, env, timeout)
-            open(os.path.join(work, f"{row['id']}.log"), "w").write(output)
-            results.append((row,) + verdict(code, output, timed_out, timeout))
+            results.append(run_alone(row, tree, timeout))
         return results
+    finally:
+        slots.release(token)
+
+
+def run_shared(rows, tree, timeout, key, slots):
+    work = os.path.join(WORK, f"group-{key}")
+    copy_tree(tree, work)
+    select_file = selector_package(work)
     for row in rows:
-        work = row["_work"]
-        env = dict(os.environ, BUILD=os.path.join(work, "build"), ROOT=work)
-        problem = lint(work)
-        if problem is None:
-            results.append((row, "no verdict", "Verilator stopped without an error message"))
-            continue
-        if problem:
-            results.append((row, "leaves", f"it does not build: {problem}"))
-            continue
-        print(f"mutants: running {row['id']} alone", flush=True)
-        if row["test"].split()[0] == "eqy":
-            code, output, timed_out = equivalence(row, tree, work,
-                                                  os.path.join(work, "eqy.log"), timeout)
-            open(os.path.join(work, f"{row['id']}.log"), "w").write(output or "")
-            if code is None and not timed_out:
-                results.append((row, "no verdict", output))
-            elif timed_out:
-                results.append((row, "no verdict", f"proof timed out after {timeout} s"))
-            elif code == 0:
-                results.append((row, "equivalent", "proved equivalent by eqy"))
-            elif code != 2:
-                results.append((row, "no verdict", f"eqy ended with exit code {code}, not a failed proof"))
-            else:
-                results.append((row, "survived", "eqy found no proof, see the log"))
-            continue
-        code, output, timed_out = run_in_group(["make", "--no-print-directory"] +
-                                               row["test"].split(), work, env, timeout)
-        open(os.path.join(work, f"{row['id']}.log"), "w").write(output)
-        results.append((row,) + verdict(code, output, timed_out, timeout))
+        replace_line(work, row, row["_number"], row["_guarded"])
+    env = dict(os.environ, BUILD=os.path.join(work, "build"), ROOT=work)
+
+    # Build once and check that the copy passes every test of its rows with no mutant selected
+    with open(select_file, "w") as handle:
+        handle.write("0\n")
+    plans = {}
+    for row in rows:
+        base, cases, labels = test_plan(row["test"], work)
+        known = plans.setdefault((tuple(base), cases), [])
+        if known is not None:
+            plans[(tuple(base), cases)] = None if labels is None else known + [
+                label for label in labels if label not in known]
+    print(f"mutants: building {key} with {len(rows)} mutants, none selected", flush=True)
+    spent = 0.0
+    for (base, cases), labels in plans.items():
+        code, output, timed_out, cpu = run_in_group(test_call(list(base), cases, labels), work,
+                                                    env, timeout)
+        spent += cpu
+        open(os.path.join(work, "baseline.log"), "a").write(output)
+        result, note = verdict(code, output, timed_out, timeout)
+        if BUILD_FAILED.search(output):
+            print(f"mutants: shared build of {key} failed after {spent:.0f} s CPU, "
+                  "building each row alone", flush=True)
+            return [run_alone(row, tree, timeout) for row in rows]
+        if result != "survived":
+            note = note or f"the copy with no mutant selected fails {' '.join(base)}"
+            return [(row, "no verdict", note, 0.0) for row in rows]
+    print(f"mutants: {key} built and passed with none selected in {spent:.0f} s CPU", flush=True)
+
+    # Select each mutant in turn
+    results = []
+    for row in rows:
+        with open(select_file, "w") as handle:
+            handle.write(f"{int(row['id'][1:])}\n")
+        print(f"mutants: running {row['id']} in the shared build of {key}", flush=True)
+        results.append((row,) + run_row(row, work, env, timeout,
+                                        os.path.join(work, f"{row['id']}.log")))
     return results
+
+
+def run_alone(row, tree, timeout):
+    work = row["_work"]
+    env = dict(os.environ, BUILD=os.path.join(work, "build"), ROOT=work)
+    problem = lint(work)
+    if problem is None:
+        return row, "no verdict", "Verilator stopped without an error message", 0.0
+    if problem:
+        return row, "leaves", f"it does not build: {problem}", 0.0
+    print(f"mutants: running {row['id']} alone", flush=True)
+    log = os.path.join(work, f"{row['id']}.log")
+    if row["test"].split()[0] != "eqy":
+        return (row,) + run_row(row, work, env, timeout, log)
+    code, output, timed_out, cpu = equivalence(row, tree, work, log, timeout)
+    open(log, "w").write(output or "")
+    if code is None and not timed_out:
+        return row, "no verdict", output, cpu
+    if timed_out:
+        return row, "no verdict", f"proof timed out after {timeout} s", cpu
+    if code == 0:
+        return row, "equivalent", "proved equivalent by eqy", cpu
+    if code != 2:
+        return row, "no verdict", f"eqy ended with exit code {code}, not a failed proof", cpu
+    return row, "survived", "eqy found no proof, see the log", cpu
 
 
 def group_key(test):
@@ -413,46 +586,49 @@ def run(args):
         if number is None:
             leaving[row["id"]] = note
             continue
-        if number != int(row["line"]):
+        if note:
             print(f"mutants: {row['id']} {note}", flush=True)
-            row["line"] = str(number)
+        row["line"] = str(number)
         row["_number"] = number
         row["_work"] = os.path.join(WORK, row["id"])
         copy_tree(tree, row["_work"])
         replace_line(row["_work"], row, number, row["new"])
         located.append(row)
 
-    runnable = located
-
     # Group rows that can share one build with the mutant picked at run time
     groups = {}
-    for row in runnable:
+    for row in located:
         row["_guarded"] = None if row["test"].split()[0] == "eqy" else guarded(row)
         row["_group"] = group_key(row["test"]) if row["_guarded"] else row["id"]
         groups.setdefault(row["_group"], []).append(row)
     work_items = [(rows_of_group, len(rows_of_group) > 1 and not args.alone)
                   for rows_of_group in groups.values()]
     work_items.sort(key=lambda item: -len(item[0]))
-    print(f"mutants: {len(runnable)} mutants in {len(work_items)} builds", flush=True)
+    slots = Slots(args.jobs)
+    print(f"mutants: {len(located)} mutants in {len(work_items)} builds, "
+          + ("sharing the job slots of make" if slots.fd is not None else f"{args.jobs} at once"),
+          flush=True)
 
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_group, items, tree, args.timeout, shared)
+    with concurrent.futures.ThreadPoolExecutor(len(work_items) or 1) as pool:
+        futures = [pool.submit(run_group, items, tree, args.timeout, shared, slots)
                    for items, shared in work_items]
         for future in concurrent.futures.as_completed(futures):
-            for row, result, note in future.result():
+            for row, result, note, cpu in future.result():
                 label = f"mutant-{row['id']}"
                 where = f"{row['file']}:{row['line']}"
+                spent = f"(cpu {cpu:.1f} s)"
                 if result == "leaves":
                     leaving[row["id"]] = note
                 elif result == "killed":
-                    print(f"PASS {label} killed by {row['test']}", flush=True)
+                    print(f"PASS {label} killed by {note} {spent}", flush=True)
                 elif result == "equivalent":
-                    print(f"PASS {label} {note}", flush=True)
+                    print(f"PASS {label} {note} {spent}", flush=True)
                 elif row["waiver"] and result == "survived":
-                    print(f"PASS {label} waived: {row['waiver']}", flush=True)
+                    print(f"PASS {label} waived: {row['waiver']} {spent}", flush=True)
                 else:
                     failures += 1
-                    print(f"FAIL {label} {result} {where} {note}".rstrip(), flush=True)
+                    print(f"FAIL {label} {result} {where} {note} {spent}".replace("  ", " "),
+                          flush=True)
 
     # Update the table as it stands now: moved lines and rows that leave
     for name, reason in sorted(leaving.items()):
@@ -464,7 +640,7 @@ def run(args):
             continue
         if row["id"] in moved:
             row["line"] = moved[row["id"]]
-        updated.append({field: row[field] for field in FIELDS})
+        updated.append({field: row.get(field) or "" for field in FIELDS})
     write_table(updated)
     return 1 if failures else 0
 
@@ -480,12 +656,14 @@ def main():
     d.add_argument("--seed", default="imd")
     d.add_argument("files", nargs="+")
     r = sub.add_parser("run", help="run the rows against their tests")
-    r.add_argument("--jobs", type=int, default=4, help="builds at once")
+    r.add_argument("--jobs", type=int, default=4,
+                   help="builds at once when not run under make -j")
     r.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per run")
     r.add_argument("--alone", action="store_true", help="build every row on its own")
     r.add_argument("only", nargs="*")
+    sub.add_parser("anchor", help="record the anchor of each row still at its line")
     args = parser.parse_args()
-    sys.exit(draw(args) if args.command == "draw" else run(args))
+    sys.exit({"draw": draw, "run": run, "anchor": anchor}[args.command](args))
 
 
 if __name__ == "__main__":
