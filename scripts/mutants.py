@@ -276,6 +276,13 @@ def guarded(row):
             return (f"{condition.group(1)}({select} ? ({changed.group(2)}) : "
                     f"({condition.group(2)})){condition.group(3)}")
         return None
+    loop = re.compile(r"^for\s*\(([^;]*);([^;]*);([^;]*)\)(\s*begin)$")
+    loop_old, loop_new = loop.match(old), loop.match(new)
+    if loop_old and loop_new:
+        if (loop_old.group(1), loop_old.group(3)) != (loop_new.group(1), loop_new.group(3)):
+            return None
+        return (f"for ({loop_old.group(1).strip()}; {select} ? ({loop_new.group(2).strip()}) : "
+                f"({loop_old.group(2).strip()}); {loop_old.group(3).strip()}){loop_old.group(4)}")
     statement = re.compile(r"^[\w.\[\]:+\-' ]+(<=|=)[^=].*;$")
     if statement.match(old) and statement.match(new) and not re.match(r"^(if|else|case)\b", old):
         return f"begin if {select} {new} else {old} end"
