@@ -26,7 +26,8 @@ appears once in the file) picks the copy. Record the anchors of rows still at th
 A row leaves the table only when its text is gone from the file or the mutated RTL does not
 build.
 """
-import argparse, concurrent.futures, csv, hashlib, os, re, shutil, signal, subprocess, sys, threading
+import argparse, concurrent.futures, csv, hashlib, os, re, select, shutil, signal, subprocess, sys
+import threading
 
 TABLE = "dv/mutants/mutants.tsv"
 FIELDS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver", "anchor"]
@@ -343,16 +344,24 @@ class Slots:
         self.fd = None
         match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
         if match and os.path.exists(match.group(1)):
-            self.fd = os.open(match.group(1), os.O_RDWR)
+            self.fd = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK)
         self.own = threading.Semaphore(1 if self.fd is not None else max(1, count))
 
     def acquire(self):
         if self.fd is None:
             self.own.acquire()
             return None
-        if self.own.acquire(blocking=False):
-            return None
-        return os.read(self.fd, 1)
+
+        # Poll, so a waiter also sees this script's own slot come free
+        while True:
+            if self.own.acquire(blocking=False):
+                return None
+            ready, _, _ = select.select([self.fd], [], [], 1.0)
+            if ready:
+                try:
+                    return os.read(self.fd, 1)
+                except BlockingIOError:
+                    continue
 
     def release(self, token):
         if token is None:
