@@ -30,9 +30,8 @@ RTL_F := rtl/imd.f
 SHIPPED_BUILDS := default 4sm_64k 8sm_nofeat 7sm_16b
 VERILATOR ?= verilator
 BUILD_JOBS ?= 2
-VERILATOR_CORE_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-  -O2 --build-jobs $(BUILD_JOBS)
-VERILATOR_FLAGS := $(VERILATOR_CORE_FLAGS) -CFLAGS -O1
+VERILATOR_CORE_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique -O2
+VERILATOR_FLAGS := $(VERILATOR_CORE_FLAGS) --build-jobs $(BUILD_JOBS) -CFLAGS -O1
 
 export ROOT BUILD CONFIG_DEFINES CONFIG_GIVEN RTL_F VERILATOR VERILATOR_FLAGS VERILATOR_CORE_FLAGS \
   CLUSTER_SMS SMEM_KIB BANKS TRACKERS FEATURES BUILD_JOBS
@@ -85,27 +84,41 @@ test: test-top test-units
 
 test-units: test-router test-target test-alu test-ctrl test-cbar
 
-# Run the CI stages, keeping on past a failure, and print the time of each. Lint, formal and
-# elaboration run beside the tests and mutants because their long jobs are single-threaded. Half the jobs
-# go to the tests, because one test job can run two compilers. The 16-SM testbench compiles
-# with more jobs than the others, because its build and tests are the longest chain.
-STATIC_JOBS = $(shell echo $$(( $(CI_JOBS) < 2 ? $(CI_JOBS) : 2 )))
-TEST_JOBS = $(shell echo $$(( $(CI_JOBS) / 2 > 1 ? $(CI_JOBS) / 2 : 1 )))
+# Run the CI stages in one make, so every build and test of every stage draws from the same
+# CI_JOBS job slots, keep on past a failure, and print the wall and CPU time of each stage. The
+# stages are listed longest chain first, because make starts them in that order. Verilator's own
+# compile of a unit testbench runs outside the job server, so it gets one job. The coverage
+# build is the 4-SM configuration of the matrix with the same test list, so its results count as
+# that configuration's tests and the test stage leaves it out.
+CI_STAGES := test mutants coverage lint elab formal
+CI_TARGETS_test := test TOP_CONFIGS="$(filter-out $(COV_CONFIG),$(TOP_CONFIGS))"
+CI_TARGETS_mutants := mutants
+CI_TARGETS_coverage := coverage
+CI_TARGETS_lint := lint
+CI_TARGETS_elab := elab
+CI_TARGETS_formal := formal
+
+.PHONY: ci-stages $(addprefix ci-,$(CI_STAGES))
+
 ci:
-	@failed=0; start=$$(date +%s); \
-	stage() { name=$$1; shift; begin=$$(date +%s); "$$@" || failed=1; \
-	  echo "ci: stage $$name took $$(( $$(date +%s) - begin )) s"; [ $$failed -eq 0 ]; }; \
-	echo "ci: $(CI_JOBS) jobs ($(JOBS) cores, $(MEM_GB) GB)"; mkdir -p $(BUILD); \
-	stage "lint, elab and formal" $(MAKE) --no-print-directory -k -j$(STATIC_JOBS) lint elab formal \
-	  > $(BUILD)/ci-static.log 2>&1 & \
-	static=$$!; \
-	stage "test and coverage" $(MAKE) --no-print-directory -k -j$(TEST_JOBS) test coverage \
-	  TOP_BUILD_JOBS=$(TEST_JOBS) COV_JOBS=$(TEST_JOBS) \
-	  || failed=1; \
-	stage mutants $(MAKE) --no-print-directory -k mutants MUTANT_JOBS=$(TEST_JOBS) || failed=1; \
-	wait $$static || failed=1; cat $(BUILD)/ci-static.log; \
-	echo "ci: all stages took $$(( $$(date +%s) - start )) s"; \
-	exit $$failed
+	@mkdir -p $(BUILD)/ci
+	@echo "ci: $(CI_JOBS) jobs ($(JOBS) cores, $(MEM_GB) GB)"
+	+@TIMEFORMAT='%R %U %S'; \
+	{ time $(MAKE) --no-print-directory -k -j$(CI_JOBS) ci-stages BUILD_JOBS=1 2>&3; } 3>&2 2> $(BUILD)/ci/all.time; \
+	status=$$?; \
+	awk '{printf "ci: all stages took %.0f s wall, %.0f s CPU\n", $$1, $$2 + $$3}' $(BUILD)/ci/all.time; \
+	exit $$status
+
+ci-stages: $(addprefix ci-,$(CI_STAGES))
+
+$(addprefix ci-,$(CI_STAGES)): ci-%:
+	@echo "ci: stage $* starts"
+	+@TIMEFORMAT='%R %U %S'; \
+	{ time $(MAKE) --no-print-directory -k $(CI_TARGETS_$*) 2>&3; } 3>&2 2> $(BUILD)/ci/$*.time; \
+	status=$$?; \
+	awk -v s=$$status '{printf "ci: stage $* took %.0f s wall, %.0f s CPU%s\n", $$1, $$2 + $$3, \
+	  s ? ", failed" : ""}' $(BUILD)/ci/$*.time; \
+	exit $$status
 
 # Synthesize each unit on ASAP7 with the OpenROAD flow and time it at the slow corner. FLOW_HOME
 # names the flow scripts' folder and comes from the environment.

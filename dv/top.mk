@@ -10,10 +10,9 @@ TOP_RTL_DEPS ?= $(wildcard rtl/*.sv rtl/*.f)
 # Code that runs once (constructors, random initial values) is a third of the C++ and compiles
 # at -O0, which halves its compile time and costs nothing at run time.
 TOP_VERILATOR_FLAGS := $(VERILATOR_CORE_FLAGS) -Wno-lint -Wno-style -Wno-TIMESCALEMOD --unroll-count 4 \
-  --top-module imd_tb_top +incdir+dv/tb -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+  --top-module imd_tb_top +incdir+dv/tb
+TOP_CXX_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0
 TOP_TIMEOUT ?= 600
-# The 16-SM build and its tests are the longest chain of CI, so its compile can take more jobs
-TOP_BUILD_JOBS ?= $(BUILD_JOBS)
 
 # Build configurations of the matrix
 TOP_CONFIGS := 16sm_256k 4sm_64k 7sm_96k 2sm_128k 8sm_nofeat
@@ -64,37 +63,48 @@ test-top: $(TOP_RESULTS)
 
 top-build: $(foreach c,$(TOP_CONFIGS),$(BUILD)/top_$(c)/Vimd_tb_top)
 
-# Build one configuration; a failed build leaves a marker so its tests fail instead of vanishing
+# Build one configuration; a failed build leaves a marker so its tests fail instead of vanishing.
+# The C++ compile is a sub-make of this one, so its jobs share the caller's job slots.
 $(BUILD)/top_%/Vimd_tb_top: $(TOP_TB_DEPS) $(TOP_RTL_DEPS)
 	@mkdir -p $(BUILD)/top_$*
 	@echo "top: building $*"
 	@rm -f $@ $(BUILD)/top_$*/build.failed
-	@$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(if $(call top_full,$*),--build-jobs $(TOP_BUILD_JOBS)) \
-	  --binary $(TOP_DEFINES_$*) $(TOP_RTL) $(TOP_TB_SOURCES) \
-	  -Mdir $(BUILD)/top_$*/obj -o ../Vimd_tb_top > $(BUILD)/top_$*/build.log 2>&1 || \
-	  { echo "top: build of $* failed, see build/top_$*/build.log"; tail -20 $(BUILD)/top_$*/build.log; \
-	    touch $(BUILD)/top_$*/build.failed; printf '#!/bin/sh\nexit 1\n' > $@; chmod +x $@; }
+	+@TIMEFORMAT='%U %S'; \
+	{ time { $(VERILATOR) $(TOP_VERILATOR_FLAGS) --main --exe $(TOP_DEFINES_$*) $(TOP_RTL) \
+	      $(TOP_TB_SOURCES) -Mdir $(BUILD)/top_$*/obj -o ../Vimd_tb_top && \
+	    $(MAKE) --no-print-directory -C $(BUILD)/top_$*/obj -f Vimd_tb_top.mk $(TOP_CXX_OPT); } \
+	  > $(BUILD)/top_$*/build.log 2>&1; } 2> $(BUILD)/top_$*/build.time; status=$$?; \
+	cpu=$$(awk '{printf "%.0f", $$1 + $$2}' $(BUILD)/top_$*/build.time); \
+	if [ $$status -eq 0 ]; then echo "top: built $* in $$cpu s CPU"; else \
+	  echo "top: build of $* failed after $$cpu s CPU, see build/top_$*/build.log"; \
+	  tail -20 $(BUILD)/top_$*/build.log; \
+	  touch $(BUILD)/top_$*/build.failed; printf '#!/bin/sh\nexit 1\n' > $@; chmod +x $@; fi
 
-# Run one test; no result line, a crash or a timeout counts as a failure
+# Run one test in a folder: configuration, label, folder, simulator, build-failed marker. No
+# result line, a crash or a timeout counts as a failure. Each result line ends with the CPU time
+# of its run.
 define top_run
 config=$(1); label=$(2); \
 test=$(call top_case_field,$(2),$(2),2); seed=$(call top_case_field,$(2),$(2),3); \
 extra="$(subst ;, ,$(call top_case_field,$(2),$(2),5))"; \
-cd $(BUILD)/top_$$config && echo "top: running $$label on $$config (seed $$seed)" && \
-timeout $(TOP_TIMEOUT) ./Vimd_tb_top +test=$$test +label=$$label +seed=$$seed \
-  +config=$$config $$extra > $$label.log 2>&1; status=$$?; \
+mkdir -p $(3) && cd $(3) || exit 1; \
+echo "top: running $$label on $$config (seed $$seed)"; rm -f coverage.dat; \
+TIMEFORMAT='%U %S'; \
+{ time timeout $(TOP_TIMEOUT) $(4) +test=$$test +label=$$label +seed=$$seed \
+    +config=$$config $$extra > $$label.log 2>&1; } 2> $$label.cpu; status=$$?; \
+cpu=$$(awk '{printf "%.1f", $$1 + $$2}' $$label.cpu); \
 grep '^MEASURE' $$label.log; \
 line=$$(grep -E '^(PASS|FAIL) ' $$label.log | tail -1); \
-if [ -f build.failed ]; then line="FAIL $$label $$config: build failed"; \
+if [ -f $(5) ]; then line="FAIL $$label $$config: build failed"; \
 elif [ -z "$$line" ]; then line="FAIL $$label $$config: no result line (exit $$status)"; \
 elif [ $$status -ne 0 ] && echo "$$line" | grep -q '^PASS'; then \
   line="FAIL $$label $$config: exit $$status after PASS"; fi; \
-echo "$$line" | tee $$label.result
+echo "$$line (cpu $$cpu s)" | tee $$label.result
 endef
 
 # Results are never reused, so every call of test-top runs every test again
 define top_config_rules
 $(BUILD)/top_$(1)/%.result: $(BUILD)/top_$(1)/Vimd_tb_top top-force
-	@$$(call top_run,$(1),$$*)
+	@$$(call top_run,$(1),$$*,$(BUILD)/top_$(1),./Vimd_tb_top,$(BUILD)/top_$(1)/build.failed)
 endef
 $(foreach c,$(TOP_CONFIGS),$(eval $(call top_config_rules,$(c))))
