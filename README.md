@@ -73,30 +73,45 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuz
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test on a copy of the RTL or proved equivalent by eqy |
 | `make model` | the two Murphi protocol models (outside CI; installs rumur) |
 
-`make ci` runs `lint`, `elab` and `formal` beside `test` and `coverage`, then `mutants`, and prints the time of each stage. It runs one job per core, but no more than one per 3 GB of memory, because a 16-SM lint or elaboration takes about 3 GB. Set `CI_JOBS` to change the count.
+`make ci` runs the stages `test`, `mutants`, `coverage`, `lint`, `elab` and `formal` in one make, so every build, test and proof of every stage draws from the same `CI_JOBS` job slots and no core waits for a stage to end. The C++ compiles of the top-level builds and the mutant runs take their slots from make as well. The stages start in that order, which puts the 16-SM build first, because it and its tests are the longest chain. `CI_JOBS` is one per core, but no more than one per 3 GB of memory, because a 16-SM lint or elaboration takes about 3 GB and each C++ compile job of the 16-SM testbench about 1.5 GB. On a machine with 2 cores it is 2. Each stage prints its wall time and the CPU time (user and system) of everything it ran, each build its CPU time, and each top-level test and mutant row the CPU seconds of its run at the end of its `PASS` or `FAIL` line.
+
+The coverage build is the 4-SM, 64 KiB configuration of the matrix with the same test list, so in `make ci` its results count as that configuration's tests, and the test stage builds and runs the other four configurations only. A test that fails in the coverage build prints `FAIL` with its name and fails `make coverage`. Plain `make test` still runs all five builds. The targets run one job at a time unless you give `-j`, for example `make -j8 coverage`.
 
 The top-level matrix runs every test of `dv/tests/cases/top_tests.txt` on the 2-, 4-, 7- and 8-SM builds. The 16-SM build runs the throughput measurements (`alltoall`, `permutation`, `share`), `latency`, `random`, the litmus shapes (`order_mp`, `order_sb`, `order_iriw`, `order_cbar`, `order_txbar`), `cbar_latency`, `mcast16k` and `copy_bandwidth`. To run a few tests of one build, name them, for example `make test-top TOP_CONFIGS=4sm_64k TOP_ONLY=random,sizes`.
 
 The router and cluster-barrier testbenches also carry the concurrent-assertion form of the formal properties, bound from `dv/formal`.
 
-A mutant row names a make call, or `eqy` for an equivalence proof whose settings are in `dv/mutants/` under the row's name. Rows that share a test build are compiled into one copy of the RTL and picked at run time, and that copy must first pass its tests with no mutant picked. A test that fails, including on the testbench's cycle limit, kills the mutant. A failed build, a wall-clock time-out or a proof that crashes gives no verdict and fails the row. When a row's line has moved, the run finds the old text in the same file (the nearest occurrence where the text repeats), runs it there and writes the new line number into the table, which you then commit. A row leaves the table only when its text is gone or the mutated RTL does not build, and the run says so. When a unit lands, draw its share with its own files and test, which only appends rows:
+A mutant row names a make call, or `eqy` for an equivalence proof whose settings are in `dv/mutants/` under the row's name. Rows that share a test build are compiled into one copy of the RTL and picked at run time, and that copy must first pass all its rows' tests with no mutant picked. The tests of a row's `TOP_ONLY` list then run one at a time in their order, and the first that fails kills the mutant, so each list starts with the cheapest test known to kill it. A test that fails, including on the testbench's cycle limit, kills the mutant. A failed build, a wall-clock time-out or a proof that crashes gives no verdict and fails the row. When a row's line has moved, the run finds the old text in the same file and writes the new line number into the table, which you then commit. Where the text repeats in the file, the run takes the copy below the row's anchor, which is the nearest line above the drawn line that appears once in the file. `python3 scripts/mutants.py anchor` records the anchor of every row that is still at its line. A row leaves the table only when its text is gone or the mutated RTL does not build, and the run says so. When a unit lands, draw its share with its own files and test, which only appends rows:
 
     python3 scripts/mutants.py draw --unit scope --count 4 \
       --test "test-top CLUSTER_SMS=4 SMEM_KIB=64 TOP_ONLY=fences" rtl/imd_scope.sv
 
-The table gives the cost of the expensive jobs, measured one by one on this tree. Wall times were taken on a machine shared with other builds, CPU times are marked.
+The table gives the cost of the expensive jobs in CPU seconds (user and system), each measured alone on this tree with one compile job. Every figure was taken while other builds loaded the machine, so the wall times were two to four times the CPU times and are left out. The rows marked as from the previous release were not measured again, among them every 16-SM job, and two of them give wall times.
 
-| Job | Make target | Time | Peak memory |
+| Job | Make target | CPU time | Peak memory |
 |---|---|---|---|
-| Lint of the default build (16 SMs) | `make lint-default` | 285 s | 3.0 GB |
-| Lint of 4 SMs with 64 KiB | `make lint-4sm_64k` | 59 s | 0.8 GB |
-| Top-level testbench build, 4 SMs, two compile jobs | `make test-top` | 270 s | 1.4 GB |
-| The 62 tests of the 4-SM build | `make test-top` | 324 s CPU | |
-| `alltoall` at 16 SMs | `make test-top` | 90 s CPU | |
-| `share` at 16 SMs | `make test-top` | 60 s CPU | |
-| `copy_bandwidth` at 16 SMs | `make test-top` | 83 s CPU | |
-| Target testbench, both builds and runs | `make test-target` | 287 s CPU | 0.9 GB |
-| Formal proofs and their fault checks, two jobs | `make formal` | 127 s | |
+| Top-level testbench build, 4 SMs | `make test-top` | 599 s | 2.3 GB |
+| The 65 tests of the 4-SM build | `make test-top` | 541 s | |
+| `order_sb`, `order_mp`, `order_cbar` and `order_txbar` at 4 SMs, each | `make test-top` | 64 to 77 s | |
+| `alltoall`, `share` and `copy_bandwidth` at 16 SMs (previous release) | `make test-top` | 90, 60 and 83 s | |
+| Coverage build, 4 SMs | `make coverage` | 790 s | |
+| The 65 tests of the coverage build | `make coverage` | 710 s | |
+| Router testbench, build and run | `make test-router` | 142 and 58 s | 1.1 GB |
+| Control testbench, build and run | `make test-ctrl` | 231 s | |
+| Cluster-barrier testbench, build and run | `make test-cbar` | 74 s | |
+| Lint of 4 SMs with 64 KiB | `make lint-4sm_64k` | 81 s | 0.8 GB |
+| Lint of 8 SMs without features | `make lint-8sm_nofeat` | 128 s | 1.5 GB |
+| Lint of 7 SMs with 16 banks | `make lint-7sm_16b` | 105 s | 1.3 GB |
+| Lint of the default build, 16 SMs (previous release, wall time) | `make lint-default` | 285 s | 3.0 GB |
+| Target testbench, both builds and runs (previous release) | `make test-target` | 287 s | 0.9 GB |
+| Formal proofs and their fault checks, two jobs (previous release, wall time) | `make formal` | 127 s | |
+| Elaboration of 4 SMs with 64 KiB | `make elab-4sm_64k` | 144 s | 0.9 GB |
+| Mutants, 4-SM shared build and its baseline of 25 tests | `make mutants` | 902 s | |
+| Mutants, a killed 4-SM row | `make mutants` | 0.6 to 56 s | |
+| Mutants, a surviving 4-SM row (M19, M20) | `make mutants` | 65 to 70 s | |
+| Mutants, control build and baseline, then each row | `make mutants` | 231 s, then 47 to 58 s | |
+| Mutants, router build and baseline, then each row | `make mutants` | 175 s, then 0.1 to 41 s | |
+| Mutants, eqy proofs of M12 and M14 | `make mutants` | 155 and 20 s | |
 
 The 16-SM design simulates at about 340 cycles per CPU second, most of it in the nodes' own logic, so the 16-SM build runs only the tests that need sixteen SMs.
 
@@ -169,7 +184,7 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 - A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
 - `make synth` has no figures for the target and the request router, and the figures it has were not all taken with the same settings (see above). The response router's worst path has +64 ps before placement, which wires will likely take. `make pnr` has not been run.
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
-- CI (`make ci`) aims at 30 minutes and takes longer. The last full run on this machine, shared with other builds, spent 54 minutes in its test and coverage stage before the mutants, because the 16-SM tests simulate at about 340 cycles per CPU second and the test stage runs half as many jobs as there are cores.
+- CI (`make ci`) aims at 30 minutes on 8 cores and 90 minutes on 2 cores, and misses both. The previous full run took about 360 CPU-minutes. Running the 4-SM tests only in the coverage build, stopping each mutant row at its first kill, sharing the build of M17 and compiling the router testbench at -O0 save about 45 CPU-minutes of that (the table above), which leaves about 40 minutes on 8 cores and well over two hours on 2 cores. `make ci` has not been run whole since these changes, and the 16-SM build and tests, the largest part that is left, were not measured again. The four other top-level builds take about 10 CPU-minutes each, and the litmus tests `order_sb`, `order_mp`, `order_cbar` and `order_txbar` over a minute each at 4 SMs, on three builds and the coverage build.
 - `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). No top-level test writes the watchdog limits, copies a poisoned source word, or sends a release while a release of another scope waits.
 - The reference model drops the poison result of the source read of a bulk copy, so no test checks that a copy of a poisoned word completes with `StPoison`.
-- Mutants: 30 rows were drawn, and M02 has left the table because its line is gone. M17, M19 and M20 survive (`dv/known_failures.txt` gives each reason). M07 and M15 survived their first tests and are killed by the tests added to their rows (`copy_eight`, and the posted-failure tests). M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy, and the rest are killed (`make mutants`).
+- Mutants: 30 rows were drawn, and M02 has left the table because its line is gone. M17, M19 and M20 survive (`dv/known_failures.txt` gives each reason). M07 and M18 were run on other copies of their text until the rows got anchors, and on the lines they were drawn on they are killed by `sizes` (through the node's flit-counter assertion) and `scope_cbar`. M15 is killed by the posted-failure test added to its row. M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy, and the rest are killed (`make mutants`).
