@@ -36,14 +36,23 @@ module imd_secded_dec
 
   assign syndrome = code_i[EccWordW-1:DataWordW] ^ recheck;
 
+  // Gather the data columns of the check matrix
+  function automatic logic [DataWordW-1:0][CheckW-1:0] matrix_columns();
+    logic [DataWordW-1:0][CheckW-1:0] columns;
+    for (int bit_index = 0; bit_index < DataWordW; bit_index++) begin
+      for (int row = 0; row < CheckW; row++) begin
+        columns[bit_index][row] = RowMask[row][bit_index];
+      end
+    end
+    return columns;
+  endfunction
+
+  localparam logic [DataWordW-1:0][CheckW-1:0] Column = matrix_columns();
+
   // Match syndrome against each data column
   always_comb begin
     for (int bit_index = 0; bit_index < DataWordW; bit_index++) begin
-      logic [CheckW-1:0] column;
-      for (int row = 0; row < CheckW; row++) begin
-        column[row] = RowMask[row][bit_index];
-      end
-      flip[bit_index] = (syndrome == column);
+      flip[bit_index] = (syndrome == Column[bit_index]);
     end
   end
 
