@@ -2,7 +2,7 @@
 
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_PROOFS := cbar scope router1 router2 fifo slot_ring
+FORMAL_PROOFS := cbar scope router1 router2 fifo slot_ring mcast
 FORMAL_TIMEOUT ?= 240
 
 .PHONY: formal formal-faults $(addprefix formal-,$(FORMAL_PROOFS))

@@ -1,0 +1,254 @@
+// Multicast stage properties
+
+module imd_mcast_check #(
+    parameter int unsigned Ports  = 4,
+    parameter int unsigned AgeW   = 6,
+    parameter type         flit_t = logic,
+    parameter int unsigned Bound  = 2
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic  [Ports-1:0]            head_valid_i,
+    input logic  [Ports-1:0]            head_multi_i,
+    input logic  [Ports-1:0][Ports-1:0] head_dest_i,
+    input flit_t [Ports-1:0]            head_flit_i,
+    input logic  [Ports-1:0]            room_i,
+    input logic  [Ports-1:0]            stage_offered_i,
+    input logic  [Ports-1:0][Ports-1:0] first_i,
+    input logic  [Ports-1:0][Ports-1:0] second_i,
+    input logic  [Ports-1:0]            stage_valid_o,
+    input logic  [Ports-1:0][Ports-1:0] stage_request_o,
+    input flit_t [Ports-1:0]            stage_flit_o,
+    input logic  [Ports-1:0]            load_o,
+    input logic  [Ports-1:0]            fork_o,
+    input logic  [Ports-1:0]            reserved_o,
+    input logic  [Ports-1:0][Ports-1:0] holder_o
+);
+
+  localparam int unsigned WaitW = $clog2(Bound + 2);
+
+  // Stages as loaded, and which of them came first
+  logic  [Ports-1:0]            valid_q;
+  logic  [Ports-1:0][Ports-1:0] mask_q;
+  flit_t [Ports-1:0]            flit_q;
+  logic  [Ports-1:0][Ports-1:0] before_q;
+  logic  [Ports-1:0][WaitW-1:0] wait_q;
+
+  logic  [Ports-1:0][Ports-1:0] won;
+  logic  [Ports-1:0][Ports-1:0] overlap;
+  logic  [Ports-1:0]            blocked;
+  logic  [Ports-1:0]            served;
+  logic  [Ports-1:0]            free;
+
+  always_comb begin
+    for (int source = 0; source < Ports; source++) begin
+      for (int port = 0; port < Ports; port++) begin
+        won[source][port] = stage_offered_i[source] && (first_i[port][source] || second_i[port][source]);
+      end
+    end
+  end
+
+  // Find stages that wait behind an older overlapping one
+  always_comb begin
+    for (int source = 0; source < Ports; source++) begin
+      blocked[source] = 1'b0;
+      for (int other = 0; other < Ports; other++) begin
+        overlap[source][other] = (other != source) && valid_q[source] && valid_q[other] &&
+            ((mask_q[source] & mask_q[other]) != '0);
+        if (overlap[source][other] && before_q[other][source]) begin
+          blocked[source] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count the cycles a stage waits with its outputs free and every request granted
+  always_comb begin
+    for (int source = 0; source < Ports; source++) begin
+      served[source] = (stage_request_o[source] == '0) ||
+          (stage_offered_i[source] && (stage_request_o[source] & ~won[source]) == '0);
+      free[source] = valid_q[source] && !blocked[source] && served[source] &&
+          (mask_q[source] & ~room_i) == '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q  <= '0;
+      before_q <= '0;
+      wait_q   <= '0;
+    end else begin
+      for (int source = 0; source < Ports; source++) begin
+        if (load_o[source]) begin
+          valid_q[source] <= 1'b1;
+        end else if (fork_o[source]) begin
+          valid_q[source] <= 1'b0;
+        end
+        if (free[source] && !fork_o[source] && !load_o[source]) begin
+          if (wait_q[source] != '1) begin
+            wait_q[source] <= wait_q[source] + 1'b1;
+          end
+        end else begin
+          wait_q[source] <= '0;
+        end
+        for (int other = 0; other < Ports; other++) begin
+          if (load_o[other]) begin
+            before_q[source][other] <= (source != other) &&
+                ((valid_q[source] && !fork_o[source]) || (load_o[source] && source < other));
+          end else if (load_o[source]) begin
+            before_q[source][other] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int source = 0; source < Ports; source++) begin
+      if (load_o[source]) begin
+        mask_q[source] <= head_dest_i[source];
+        flit_q[source] <= head_flit_i[source];
+      end
+    end
+  end
+
+  // Rules of the allocator and the input buffers
+  logic allocator_legal;
+
+  always_comb begin
+    allocator_legal = 1'b1;
+    for (int port = 0; port < Ports; port++) begin
+      if (($countones(
+              first_i[port]
+          ) > 1) || ($countones(
+              second_i[port]
+          ) > 1) || (first_i[port] & second_i[port]) != '0) begin
+        allocator_legal = 1'b0;
+      end
+    end
+    for (int source = 0; source < Ports; source++) begin
+      if (stage_offered_i[source] && (!stage_valid_o[source] || stage_request_o[source] == '0 ||
+                                      (won[source] & ~stage_request_o[source]) != '0)) begin
+        allocator_legal = 1'b0;
+      end
+      if (head_valid_i[source] && head_multi_i[source] && ($countones(
+              head_dest_i[source]
+          ) <= 1)) begin
+        allocator_legal = 1'b0;
+      end
+    end
+  end
+
+  // Results at the ports
+  logic mcast_stage;
+  logic mcast_one_holder;
+  logic mcast_fork_held;
+  logic mcast_older_first;
+  logic mcast_bound;
+
+  always_comb begin
+    mcast_stage = 1'b1;
+    mcast_one_holder = 1'b1;
+    mcast_fork_held = 1'b1;
+    mcast_older_first = 1'b1;
+    mcast_bound = 1'b1;
+    for (int source = 0; source < Ports; source++) begin
+      if (stage_valid_o[source] != valid_q[source] ||
+          (valid_q[source] && stage_flit_o[source] != flit_q[source]) ||
+          (load_o[source] && valid_q[source] && !fork_o[source]) ||
+          (fork_o[source] && !valid_q[source])) begin
+        mcast_stage = 1'b0;
+      end
+      if (fork_o[source] && (mask_q[source] & ~(holder_o_column(source) | won[source])) != '0) begin
+        mcast_fork_held = 1'b0;
+      end
+      if (blocked[source] && (fork_o[source] || holder_o_column(source) != '0)) begin
+        mcast_older_first = 1'b0;
+      end
+      if (int'(wait_q[source]) >= Bound) begin
+        mcast_bound = 1'b0;
+      end
+    end
+    for (int port = 0; port < Ports; port++) begin
+      if (($countones(holder_o[port]) > 1) || reserved_o[port] != (holder_o[port] != '0)) begin
+        mcast_one_holder = 1'b0;
+      end
+      for (int source = 0; source < Ports; source++) begin
+        if (holder_o[port][source] && !(valid_q[source] && mask_q[source][port])) begin
+          mcast_one_holder = 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic logic [Ports-1:0] holder_o_column(int source);
+    for (int port = 0; port < Ports; port++) begin
+      holder_o_column[port] = holder_o[port][source];
+    end
+  endfunction
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      assume (allocator_legal);
+    end
+  end
+
+  mcast_stage_f :
+  assert property (@(posedge clk) !rst_n || mcast_stage);
+  mcast_one_holder_f :
+  assert property (@(posedge clk) !rst_n || mcast_one_holder);
+  mcast_fork_held_f :
+  assert property (@(posedge clk) !rst_n || mcast_fork_held);
+  mcast_older_first_f :
+  assert property (@(posedge clk) !rst_n || mcast_older_first);
+  mcast_bound_f :
+  assert property (@(posedge clk) !rst_n || mcast_bound);
+`else
+  allocator_legal_m :
+  assert property (@(posedge clk) disable iff (!rst_n) allocator_legal);
+
+  for (genvar source = 0; source < Ports; source++) begin : g_stage
+    mcast_stage_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     stage_valid_o[source] == valid_q[source] &&
+                     (valid_q[source] |-> stage_flit_o[source] == flit_q[source]));
+    mcast_no_overwrite_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     load_o[source] && valid_q[source] |-> fork_o[source]);
+    mcast_fork_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     fork_o[source] |->
+                     valid_q[source] &&
+                     (mask_q[source] & ~(holder_o_column(
+        source
+    ) | won[source])) == '0);
+    mcast_older_first_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     blocked[source] |-> !fork_o[source] && holder_o_column(
+        source
+    ) == '0);
+    mcast_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     free[source] && wait_q[source] == WaitW'(Bound - 1) |-> fork_o[source]);
+  end
+
+  for (genvar port = 0; port < Ports; port++) begin : g_output
+    mcast_one_holder_a :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        holder_o[port]
+    ) && reserved_o[port] == (holder_o[port] != '0));
+    mcast_holder_valid_a :
+    assert property (@(posedge clk) disable iff (!rst_n) (holder_o[port] & ~(valid_q & mask_column(
+        port
+    ))) == '0);
+  end
+
+  function automatic logic [Ports-1:0] mask_column(int port);
+    for (int source = 0; source < Ports; source++) begin
+      mask_column[source] = mask_q[source][port];
+    end
+  endfunction
+`endif
+
+endmodule
