@@ -2,7 +2,6 @@
 
 module imd_mcast_check #(
     parameter int unsigned Ports  = 4,
-    parameter int unsigned AgeW   = 6,
     parameter type         flit_t = logic,
     parameter int unsigned Bound  = 2
 ) (
@@ -210,9 +209,10 @@ module imd_mcast_check #(
 
   for (genvar source = 0; source < Ports; source++) begin : g_stage
     mcast_stage_a :
+    assert property (@(posedge clk) disable iff (!rst_n) stage_valid_o[source] == valid_q[source]);
+    mcast_flit_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     stage_valid_o[source] == valid_q[source] &&
-                     (valid_q[source] |-> stage_flit_o[source] == flit_q[source]));
+                     valid_q[source] |-> stage_flit_o[source] == flit_q[source]);
     mcast_no_overwrite_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      load_o[source] && valid_q[source] |-> fork_o[source]);

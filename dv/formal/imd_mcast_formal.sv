@@ -65,7 +65,6 @@ module imd_mcast_formal #(
 
   imd_mcast_check #(
       .Ports (Ports),
-      .AgeW  (AgeW),
       .flit_t(flit_t)
   ) u_check (
       .clk            (clk),

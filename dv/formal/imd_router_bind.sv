@@ -24,3 +24,43 @@ bind imd_router imd_router_check #(
     .out_flit_o   (out_flit_o),
     .out_credit_i (out_credit_i)
 );
+
+// Track the next entry of every router FIFO whenever none is tracked
+bind imd_fifo imd_fifo_check #(
+    .entry_t(entry_t),
+    .Depth  (Depth)
+) u_fifo_check (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pick_i      (1'b1),
+    .push_valid_i(push_valid_i),
+    .push_ready_o(push_ready_o),
+    .push_data_i (push_data_i),
+    .pop_valid_o (pop_valid_o),
+    .pop_ready_i (pop_ready_i),
+    .pop_data_o  (pop_data_o),
+    .count_o     (count_o)
+);
+
+bind imd_mcast imd_mcast_check #(
+    .Ports (Ports),
+    .flit_t(flit_t)
+) u_mcast_check (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .head_valid_i   (head_valid_i),
+    .head_multi_i   (head_multi_i),
+    .head_dest_i    (head_dest_i),
+    .head_flit_i    (head_flit_i),
+    .room_i         (room_i),
+    .stage_offered_i(stage_offered_i),
+    .first_i        (first_i),
+    .second_i       (second_i),
+    .stage_valid_o  (stage_valid_o),
+    .stage_request_o(stage_request_o),
+    .stage_flit_o   (stage_flit_o),
+    .load_o         (load_o),
+    .fork_o         (fork_o),
+    .reserved_o     (reserved_o),
+    .holder_o       (holder_o)
+);

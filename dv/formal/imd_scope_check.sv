@@ -38,6 +38,7 @@ module imd_scope_check
     input logic                                 l1_drain_ack_i,
     input logic                                 l1_inv_req_o,
     input logic                                 l1_inv_ack_i,
+    input logic                                 idle_o,
     input logic       [       1:0][Sms-1:0][CountW-1:0] count_i,
     input logic       [       1:0][LocalW-1:0]          local_count_i
 );
@@ -226,6 +227,33 @@ module imd_scope_check
     end
   end
 
+  // Expect the unit idle once nothing has been outstanding for two cycles
+  logic quiet;
+  logic quiet_q;
+  logic idle_agrees;
+
+  always_comb begin
+    quiet = outstanding_q == '0 && !cmd_valid_i && !done_valid_o && local_flight_q == '0 &&
+        !l1_drain_req_o && !l1_drain_ack_i && !l1_inv_req_o && !l1_inv_ack_i;
+    for (int epoch = 0; epoch < 2; epoch++) begin
+      for (int dest = 0; dest < Sms; dest++) begin
+        if (flight_q[epoch][dest] != '0) begin
+          quiet = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= 1'b0;
+    end else begin
+      quiet_q <= quiet;
+    end
+  end
+
+  assign idle_agrees = !(quiet && quiet_q) || idle_o;
+
   // Rules of the request agent, the node and the L1 that the unit relies on
   logic [Warps-1:0] warp_bit;
   logic             acks_legal;
@@ -283,6 +311,8 @@ module imd_scope_check
                    reads_before_q == '0);
   counters_match_f :
   assert property (@(posedge clk) !rst_n || counts_match);
+  idle_agrees_f :
+  assert property (@(posedge clk) !rst_n || idle_agrees);
 `else
   acks_legal_m :
   assert property (@(posedge clk) disable iff (!rst_n) acks_legal);
@@ -301,6 +331,8 @@ module imd_scope_check
                    tracked_done && !tracked_release_q |-> reads_before_q == '0);
   counters_match_a :
   assert property (@(posedge clk) disable iff (!rst_n) counts_match);
+  idle_agrees_a :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet && quiet_q |-> idle_o);
 `endif
 
 endmodule

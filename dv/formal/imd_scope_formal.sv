@@ -166,6 +166,7 @@ module imd_scope_formal
       .l1_drain_ack_i      (l1_drain_ack_i),
       .l1_inv_req_o        (l1_inv_req),
       .l1_inv_ack_i        (l1_inv_ack_i),
+      .idle_o              (idle),
       .count_i             (u_dut.u_count.count),
       .local_count_i       (u_dut.u_count.local_count)
   );

@@ -176,9 +176,10 @@ module imd_slot_ring_check #(
   user_legal_m :
   assert property (@(posedge clk) disable iff (!rst_n) user_legal);
 
-  ring_flags_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   empty_o == (stored_q == '0) && (stored_q != CountW'(Slots) |-> ready_o));
+  ring_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n) empty_o == (stored_q == '0));
+  ring_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n) stored_q != CountW'(Slots) |-> ready_o);
   ring_free_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    alloc_i && busy_o[alloc_slot_o] |-> pop_i && drain_slot_o == alloc_slot_o);

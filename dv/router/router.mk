@@ -3,7 +3,7 @@
 ROUTER_BUILD := $(BUILD)/router
 ROUTER_SOURCES := dv/router/router.vlt rtl/imd_pkg.sv rtl/imd_fifo.sv rtl/imd_credit.sv rtl/imd_age_arb.sv \
   rtl/imd_sram_1r1w.sv rtl/imd_router_queue.sv rtl/imd_router_output.sv rtl/imd_mcast.sv rtl/imd_router.sv \
-  dv/formal/imd_router_check.sv dv/formal/imd_router_bind.sv \
+  dv/formal/imd_router_check.sv dv/formal/imd_fifo_check.sv dv/formal/imd_mcast_check.sv dv/formal/imd_router_bind.sv \
   dv/router/imd_router_harness.sv dv/router/imd_router_tb.sv
 
 .PHONY: test-router
