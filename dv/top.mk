@@ -1,7 +1,7 @@
 # Top-level testbench: one Verilator binary per build configuration
 
 TOP_TB_SOURCES := dv/model/imd_ref_pkg.sv dv/tb/imd_tb_pkg.sv dv/model/imd_order_pkg.sv dv/tb/imd_tb_issue.sv \
-  dv/tb/imd_tb_lmem.sv dv/tb/imd_tb_l1.sv dv/tb/imd_tb_apb.sv dv/tb/imd_tb_top.sv
+  dv/tb/imd_tb_lmem.sv dv/tb/imd_tb_l1.sv dv/tb/imd_tb_apb.sv dv/tb/imd_tb_top.sv dv/formal/imd_scope_check.sv dv/formal/imd_scope_bind.sv
 TOP_TB_DEPS := $(TOP_TB_SOURCES) $(wildcard dv/tb/*.svh) dv/tests/cases/top_tests.txt
 TOP_RTL ?= -f $(RTL_F)
 TOP_RTL_DEPS ?= $(wildcard rtl/*.sv rtl/*.f)

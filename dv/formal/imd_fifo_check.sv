@@ -57,7 +57,7 @@ module imd_fifo_check #(
     end
   end
 
-  // Results at the ports
+  // Check the results at the ports
   logic flags_match;
   logic tracked_inside;
   logic tracked_order;

@@ -26,7 +26,7 @@ module imd_mcast_check #(
 
   localparam int unsigned WaitW = $clog2(Bound + 2);
 
-  // Stages as loaded, and which of them came first
+  // Record the stages as loaded and which of them came first
   logic  [Ports-1:0]            valid_q;
   logic  [Ports-1:0][Ports-1:0] mask_q;
   flit_t [Ports-1:0]            flit_q;
@@ -111,7 +111,7 @@ module imd_mcast_check #(
     end
   end
 
-  // Rules of the allocator and the input buffers
+  // Constrain the allocator and the input buffers
   logic allocator_legal;
 
   always_comb begin
@@ -138,7 +138,7 @@ module imd_mcast_check #(
     end
   end
 
-  // Results at the ports
+  // Check the results at the ports
   logic mcast_stage;
   logic mcast_one_holder;
   logic mcast_fork_held;

@@ -27,11 +27,11 @@ module imd_slot_ring_check #(
 
   localparam int unsigned CountW = $clog2(Slots + 1);
 
-  // Slots allocated and not drained, and those not yet reported
+  // Count slots held and slots not yet reported
   logic [CountW-1:0] stored_q;
   logic [CountW-1:0] unreported_q;
 
-  // One allocation followed from allocation to drain
+  // Follow one allocation to its drain
   logic              tracking_q;
   logic              retired_q;
   logic              reported_q;
@@ -99,8 +99,8 @@ module imd_slot_ring_check #(
     end
   end
 
-  // Rules of the user: allocate with room, retire a busy slot once, clear only pending words and
-  // drain only a complete slot
+  // Allocate with room, retire a busy slot once, clear only pending words and drain only a
+  // complete slot
   logic [Slots-1:0] retired_user_q;
   logic             user_legal;
 
@@ -127,7 +127,7 @@ module imd_slot_ring_check #(
     end
   end
 
-  // Results at the ports
+  // Check the results at the ports
   logic ring_flags;
   logic ring_free;
   logic ring_state;

@@ -1,4 +1,4 @@
-// Slot ring properties in simulation
+// Target properties in simulation
 
 // Track the next allocation of every slot ring whenever none is tracked
 bind imd_slot_ring imd_slot_ring_check #(
@@ -25,7 +25,7 @@ bind imd_slot_ring imd_slot_ring_check #(
     .empty_o      (empty_o)
 );
 
-// The unit holds nothing until its first wait or write-back after reset
+// Expect the barrier unit idle until its first wait or write-back after reset
 bind imd_txbar imd_txbar_check u_txbar_check (
     .clk         (clk),
     .rst_n       (rst_n),
