@@ -77,7 +77,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuz
 
 The top-level matrix runs every test of `dv/tests/cases/top_tests.txt` on the 2-, 4-, 7- and 8-SM builds. The 16-SM build runs the throughput measurements (`alltoall`, `permutation`, `share`), `latency`, `random`, the litmus shapes (`order_mp`, `order_sb`, `order_iriw`, `order_cbar`, `order_txbar`), `cbar_latency`, `mcast16k` and `copy_bandwidth`. To run a few tests of one build, name them, for example `make test-top TOP_CONFIGS=4sm_64k TOP_ONLY=random,sizes`.
 
-The router and cluster-barrier testbenches also carry the concurrent-assertion form of the formal properties, bound from `dv/formal`.
+The router, target, cluster-barrier and top-level testbenches also carry the concurrent-assertion form of the formal properties, bound from `dv/formal`.
 
 A mutant row names a make call, or `eqy` for an equivalence proof whose settings are in `dv/mutants/` under the row's name. Rows that share a test build are compiled into one copy of the RTL and picked at run time, and that copy must first pass its tests with no mutant picked. A test that fails, including on the testbench's cycle limit, kills the mutant. A failed build, a wall-clock time-out or a proof that crashes gives no verdict and fails the row. When a row's line has moved, the run finds the old text in the same file (the nearest occurrence where the text repeats), runs it there and writes the new line number into the table, which you then commit. A row leaves the table only when its text is gone or the mutated RTL does not build, and the run says so. When a unit lands, draw its share with its own files and test, which only appends rows:
 
@@ -168,8 +168,8 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 
 - A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
 - `make synth` has no figures for the target and the request router, and the figures it has were not all taken with the same settings (see above). The response router's worst path has +64 ps before placement, which wires will likely take. `make pnr` has not been run.
-- `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
+- `make formal` proves the cluster barrier, the FIFO, the slot ring and the multicast stage in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes.
 - CI (`make ci`) aims at 30 minutes and takes longer. The last full run on this machine, shared with other builds, spent 54 minutes in its test and coverage stage before the mutants, because the 16-SM tests simulate at about 340 cycles per CPU second and the test stage runs half as many jobs as there are cores.
 - `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). No top-level test writes the watchdog limits, copies a poisoned source word, or sends a release while a release of another scope waits.
 - The reference model drops the poison result of the source read of a bulk copy, so no test checks that a copy of a poisoned word completes with `StPoison`.
-- Mutants: 30 rows were drawn, and M02 has left the table because its line is gone. M17, M19 and M20 survive (`dv/known_failures.txt` gives each reason). M07 and M15 survived their first tests and are killed by the tests added to their rows (`copy_eight`, and the posted-failure tests). M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy, and the rest are killed (`make mutants`).
+- Mutants: 30 rows were drawn, and M02 has left the table because its line is gone. M19 survives (`dv/known_failures.txt` gives the reason). M17 is killed by the scope proof's idle property (`make formal-scope`), which reads the counter past the build's SM count as any value, and M20 by the target testbench's check that the transaction-barrier unit is idle from reset (`make test-target`). M07 and M15 survived their first tests and are killed by the tests added to their rows (`copy_eight`, and the posted-failure tests). M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy, and the rest are killed (`make mutants`).
