@@ -587,25 +587,54 @@ figures to 99.3% of the lines and 97.2% of the branches.
 Formal
 ======
 
-SymbiYosys checks the rules that random simulation reaches least often:
-release order, nothing lost or duplicated, and progress within a bound.
-Each property is written twice in ``dv/formal``. The form for the proof
-is one expression over auxiliary state, because Yosys reads no
-implication or sequence, and the concurrent form for Verilator uses
-``|->``, ``|=>`` and ``##``. Both sit in one checker module per unit,
-selected by the ``FORMAL`` define. In simulation the rules that the proof
-assumes about the inputs become assertions on the testbench.
+SymbiYosys proves the rules that random simulation reaches least often:
+release order, ordering, exclusive ownership, nothing lost or duplicated,
+and progress within a bound. Each property is written twice in
+``dv/formal``. The form for the proof is one expression over auxiliary
+state, because Yosys reads no implication or sequence, and the concurrent
+form for Verilator uses ``|->``, ``|=>`` and ``##``. Both sit in one
+checker module per unit, selected by the ``FORMAL`` define. In simulation
+the rules that the proof assumes about the inputs become assertions on
+the testbench.
 
-You run every proof and the simulation run with::
+You run every proof and its fault check with::
 
     make formal
 
 Each proof prints ``PASS formal-<name>`` or ``FAIL formal-<name>``, and a
 proof that times out or ends undecided fails. ``make formal-<name>`` runs
-one of them, and the logs are in ``build/formal/``. ``make formal`` also
-runs ``make formal-sva``, which builds the cluster barrier and router
-testbenches with their checkers bound and runs them. The scope unit's
-checker has its concurrent form too, but no testbench binds it yet.
+one of them, and the logs are in ``build/formal/``.
+
+The concurrent form of every checker is bound into a testbench that
+``make test`` runs, so the properties also hold at full size and under
+the testbenches' own traffic:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Checker
+     - Bound into
+     - Run by
+   * - Router, FIFO, multicast stage
+     - every ``imd_router``, ``imd_fifo`` and ``imd_mcast`` of the router
+       testbench
+     - ``make test-router``
+   * - Slot ring
+     - every ``imd_slot_ring`` of the target testbench
+     - ``make test-target``
+   * - Cluster barrier
+     - the cluster-barrier testbench
+     - ``make test-cbar``
+   * - Scope unit
+     - the scope unit of every node in the top-level testbench
+     - ``make test-top``
+
+In simulation each checker follows the next entry, slot or fence whenever
+it follows none, instead of the one that the proof picks freely. The
+target testbench also checks that the transaction-barrier unit reports
+idle from reset until its first wait or write-back. That check has no
+proof.
 
 .. list-table::
    :header-rows: 1
@@ -624,7 +653,8 @@ checker has its concurrent form too, but no testbench binds it yet.
    * - A release completes only after every write, copy and local write
        that the unit counted before it, in its scope, is acknowledged.
        An acquire completes only after every earlier load has returned.
-       Every counter equals the writes in flight, so none underflows
+       Every counter equals the writes in flight, so none underflows.
+       The unit is idle once nothing has been outstanding for two cycles
      - ``imd_scope``, 2 SMs, 32 trackers, warps 0 to 3
      - ``smtbmc bitwuzla``
      - bounded, depth 10
@@ -638,13 +668,45 @@ checker has its concurrent form too, but no testbench binds it yet.
      - ``imd_router``, 2 ports, 2 channels, 2 credits per link
      - ``smtbmc bitwuzla``
      - bounded, depth 9
+   * - An entry leaves exactly once, in push order and with the data it
+       was pushed with. The count and both flags agree with the pushes
+       and pops
+     - ``imd_fifo``, depths 3 and 4, 4-bit entries
+     - ``abc pdr``
+     - full proof
+   * - A slot is allocated only when free. Every allocation is reported
+       once and drained once, both in allocation order and only when it
+       is retired with no word pending. The oldest such slot is reported
+       and offered for draining in that cycle
+     - ``imd_slot_ring``, 3 and 4 slots, 2 words
+     - ``abc pdr``
+     - full proof
+   * - Each output credit is held by at most one stage, a valid one whose
+       mask contains the output. A stage forks only with every output of
+       its mask held or granted in that cycle. A stage behind an older
+       stage with an overlapping mask holds no credit and does not fork.
+       A staged flit is never overwritten or changed before it forks.
+       A stage forks by its second consecutive cycle with no older
+       overlapping stage, room on every output of its mask and every
+       request granted
+     - ``imd_mcast``, 4 ports
+     - ``abc pdr``
+     - full proof
 
 The router and scope checks are bounded because the output buffers of
 the router (28 entries per output, fixed in the RTL) and the 64-warp
 masks of the scope unit are too large for ``abc pdr`` to finish in the
 time limit. A bounded check only covers traces of its depth from reset,
 so the router's bound of 8 cycles is checked for flits sent in the first
-cycles of a trace.
+cycles of a trace. The FIFO, slot-ring and multicast proofs pick the
+tracked entry, slot or stage freely, so they cover every one of them in
+every reachable state.
+
+The multicast proof takes the allocator as free inputs, so it also holds
+for allocators other than the router's. Its bound of 2 cycles comes from
+the registered block of a stage behind an older overlapping one, which
+clears one cycle after the older stage forks. The same check with a
+bound of 1 cycle fails.
 
 The harnesses constrain the inputs only as the specification does, and
 each assumption is named in its checker:
@@ -663,12 +725,23 @@ each assumption is named in its checker:
 * Router. Sources send only with credit and to one output, targets free
   only entries they hold, and the two tracked flits carry flit values
   that no other flit uses.
+* FIFO. None. Pushes and pops are free, and a push to a full FIFO must
+  be refused.
+* Slot ring. A slot is allocated only while the ring is ready, retired
+  once while busy, cleared only in words that are pending, and drained
+  only when offered.
+* Multicast stage. Each output grants at most one first and one second
+  offer, a stage is offered only while valid and requesting, it is
+  granted only outputs it requests, and a multicast head has at least
+  two destinations.
 
 ``make formal-faults`` reruns each proof on copies of the RTL with one
 faulty line, listed in ``dv/formal/faults.tsv``, and passes only if
 every proof finds its faults. Among them are a release that does not
-wait for its counters and a release that enters an epoch with writes
-still counted in it, the fault that the litmus tests missed.
+wait for its counters, a release that enters an epoch with writes
+still counted in it (the fault that the litmus tests missed), a FIFO
+pointer that does not wrap at depth 3, a reused ring slot that is never
+reported, and a multicast block that never clears.
 
 Known failures
 ==============

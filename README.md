@@ -96,7 +96,7 @@ The table gives the cost of the expensive jobs, measured one by one on this tree
 | `share` at 16 SMs | `make test-top` | 60 s CPU | |
 | `copy_bandwidth` at 16 SMs | `make test-top` | 83 s CPU | |
 | Target testbench, both builds and runs | `make test-target` | 287 s CPU | 0.9 GB |
-| Formal proofs and their fault checks, two jobs | `make formal` | 127 s | |
+| Formal proofs and their fault checks, two jobs | `make formal` | 287 s | |
 
 The 16-SM design simulates at about 340 cycles per CPU second, most of it in the nodes' own logic, so the 16-SM build runs only the tests that need sixteen SMs.
 
