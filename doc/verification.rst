@@ -630,9 +630,9 @@ the testbenches' own traffic:
      - the scope unit of every node in the top-level testbench
      - ``make test-top``
 
-In simulation each checker follows the next entry, slot or fence whenever
-it follows none, instead of the one that the proof picks freely. The
-target testbench also checks that the transaction-barrier unit reports
+In simulation the FIFO, slot-ring and scope checkers follow the next
+entry, slot or fence whenever they follow none, where the proof picks one
+freely. The target testbench also checks that the transaction-barrier unit reports
 idle from reset until its first wait or write-back. That check has no
 proof.
 
@@ -698,9 +698,9 @@ the router (28 entries per output, fixed in the RTL) and the 64-warp
 masks of the scope unit are too large for ``abc pdr`` to finish in the
 time limit. A bounded check only covers traces of its depth from reset,
 so the router's bound of 8 cycles is checked for flits sent in the first
-cycles of a trace. The FIFO, slot-ring and multicast proofs pick the
-tracked entry, slot or stage freely, so they cover every one of them in
-every reachable state.
+cycles of a trace. The FIFO and slot-ring proofs pick the tracked entry
+or slot freely and the multicast proof follows every stage, so these
+three cover every entry, slot and stage in every reachable state.
 
 The multicast proof takes the allocator as free inputs, so it also holds
 for allocators other than the router's. Its bound of 2 cycles comes from
