@@ -79,7 +79,7 @@ The coverage build is the 4-SM, 64 KiB configuration of the matrix with the same
 
 The top-level matrix runs every test of `dv/tests/cases/top_tests.txt` on the 2-, 4-, 7- and 8-SM builds. The 16-SM build runs the throughput measurements (`alltoall`, `permutation`, `share`), `latency`, `random`, the litmus shapes (`order_mp`, `order_sb`, `order_iriw`, `order_cbar`, `order_txbar`), `cbar_latency`, `mcast16k` and `copy_bandwidth`. To run a few tests of one build, name them, for example `make test-top TOP_CONFIGS=4sm_64k TOP_ONLY=random,sizes`.
 
-The router and cluster-barrier testbenches also carry the concurrent-assertion form of the formal properties, bound from `dv/formal`.
+The router, target, cluster-barrier and top-level testbenches also carry the concurrent-assertion form of the formal properties, bound from `dv/formal`.
 
 A mutant row names a make call, or `eqy` for an equivalence proof whose settings are in `dv/mutants/` under the row's name. Rows that share a test build are compiled into one copy of the RTL and picked at run time, and that copy must first pass all its rows' tests with no mutant picked. The tests of a row's `TOP_ONLY` list then run one at a time in their order, and the first that fails kills the mutant, so each list starts with the cheapest test known to kill it. A test that fails, including on the testbench's cycle limit, kills the mutant. A failed build, a wall-clock time-out or a proof that crashes gives no verdict and fails the row. When a row's line has moved, the run finds the old text in the same file and writes the new line number into the table, which you then commit. Where the text repeats in the file, the run takes the copy below the row's anchor, which is the nearest line above the drawn line that appears once in the file. `python3 scripts/mutants.py anchor` records the anchor of every row that is still at its line. A row leaves the table only when its text is gone or the mutated RTL does not build, and the run says so. When a unit lands, draw its share with its own files and test, which only appends rows:
 
@@ -104,7 +104,7 @@ The table gives the cost of the expensive jobs in CPU seconds (user and system),
 | Lint of 7 SMs with 16 banks | `make lint-7sm_16b` | 105 s | 1.3 GB |
 | Lint of the default build, 16 SMs (previous release, wall time) | `make lint-default` | 285 s | 3.0 GB |
 | Target testbench, both builds and runs (previous release) | `make test-target` | 287 s | 0.9 GB |
-| Formal proofs and their fault checks, two jobs (previous release, wall time) | `make formal` | 127 s | |
+| Formal proofs and their fault checks, two jobs (wall time) | `make formal` | 287 s | |
 | Elaboration of 4 SMs with 64 KiB | `make elab-4sm_64k` | 144 s | 0.9 GB |
 | Mutants, 4-SM shared build and its baseline of 25 tests | `make mutants` | 902 s | |
 | Mutants, a killed 4-SM row | `make mutants` | 0.6 to 56 s | |
