@@ -888,6 +888,8 @@ task automatic test_copy_bandwidth();
   int unsigned consumer_rank;
   int unsigned size;
   longint unsigned cycles;
+  real plain_rate;
+  real counted_rate;
   logic [MaxSms-1:0] others;
   instr_t in;
   copy_setup();
@@ -901,8 +903,9 @@ task automatic test_copy_bandwidth();
   in = bulk_op(producer, 1 << consumer_rank, 0, 0, 16384);
   timed_copy(producer, in, cycles);
   expect_status(producer, in, StOk, "unicast");
+  plain_rate = 16384.0 / real'(cycles);
   $display("MEASURE copy_unicast16k %s: %0.2f B/cycle (%0d cycles for 16384 B, link 32 B/cycle)",
-           config_name, 16384.0 / real'(cycles), cycles);
+           config_name, plain_rate, cycles);
 
   // The same with the barrier on the banks of the data
   barrier_init(consumer, 16384, 1);
@@ -910,8 +913,17 @@ task automatic test_copy_bandwidth();
   in = bulk_op(producer, 1 << consumer_rank, 0, 0, 16384, 1'b1, 16384);
   timed_copy(producer, in, cycles);
   expect_barrier(consumer, 16384, barrier_value(1'b1, 1, 1, 0), "barrier on the data banks");
+  counted_rate = 16384.0 / real'(cycles);
   $display("MEASURE copy_unicast16k_txbar %s: %0.2f B/cycle (%0d cycles, barrier on the data banks)",
-           config_name, 16384.0 / real'(cycles), cycles);
+           config_name, counted_rate, cycles);
+
+  // The counted copy must keep 90% of the plain copy's rate
+  $display("MEASURE copy_txbar_ratio %s: %0.1f%% of the uncounted copy (target 90%%)", config_name,
+           100.0 * counted_rate / plain_rate);
+  if (counted_rate < 0.9 * plain_rate) begin
+    tb_error($sformatf("copy counted into a barrier at %0.2f B/cycle, below 90%% of %0.2f B/cycle",
+                       counted_rate, plain_rate));
+  end
 
   // Multicast of 64 KiB to every other rank
   others = MaxSms'((1 << size) - 1) & ~MaxSms'(1);

@@ -126,7 +126,7 @@ Figures from the runs named in the last column. The top-level figures are measur
 | Same, 16 warps per block, all released by one beat | 20 cycles | 13 cycles | `make test-top` (`cbar_latency`) |
 | Cluster barrier alone, last arrival to release of every member, 16 SMs | part of the 12-cycle budget | 2 cycles | `make test-cbar` |
 | Unicast copy of 16 KiB to an idle SM | none stated | 30.6 B/cycle | `make test-top` (`copy_bandwidth`) |
-| Same, counted into a barrier on the data's banks | none stated | 15.6 B/cycle | `make test-top` (`copy_bandwidth`) |
+| Same, counted into a barrier on the data's banks | 90% of the uncounted copy | 15.6 B/cycle (51.1%), fails | `make test-top` (`copy_bandwidth`) |
 | Multicast copy of 64 KiB to 15 SMs, at 16 SMs | none stated | 31.4 B/cycle to each | `make test-top` (`copy_bandwidth`) |
 | Multicast copy of 64 KiB to 3 SMs, at 4 SMs | none stated | 31.6 B/cycle to each | `make test-top` (`copy_bandwidth`) |
 | Router alone, 16 ports, 2 channels, uniform destinations in four-flit bursts | 0.75 flit per cycle per input | 0.793 | `make test-router` |
@@ -166,10 +166,9 @@ Every figure is from `make synth` (one unit with `make synth-UNIT`). The respons
 
 Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
-- A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
 - `make synth` has no figures for the target and the request router, and the figures it has were not all taken with the same settings (see above). The response router's worst path has +64 ps before placement, which wires will likely take. `make pnr` has not been run.
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
 - CI (`make ci`) aims at 30 minutes and takes longer. The last full run on this machine, shared with other builds, spent 54 minutes in its test and coverage stage before the mutants, because the 16-SM tests simulate at about 340 cycles per CPU second and the test stage runs half as many jobs as there are cores.
-- `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). No top-level test writes the watchdog limits, copies a poisoned source word, or sends a release while a release of another scope waits.
-- The reference model drops the poison result of the source read of a bulk copy, so no test checks that a copy of a poisoned word completes with `StPoison`.
+- `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). The figures above were taken before `watchdog_limits`, `copy_poison`, `release_mixed_wait`, `txbar_copy_wake` and `txbar_flip_park` were added, and the coverage target was not run again with them or with their new cover points.
+- `copy_bandwidth` fails on every build of the matrix: a 16 KiB copy counted into a barrier on the data's banks runs at 51.1% of the same copy without the barrier (15.63 against 30.57 B/cycle at 4 SMs, `make test-top`), below the 90% that the test asks. The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
 - Mutants: 30 rows were drawn, and M02 has left the table because its line is gone. M17, M19 and M20 survive (`dv/known_failures.txt` gives each reason). M07 and M15 survived their first tests and are killed by the tests added to their rows (`copy_eight`, and the posted-failure tests). M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy, and the rest are killed (`make mutants`).
