@@ -195,6 +195,43 @@ package imd_ref_pkg;
     err_serial = 1'b1;
   endfunction
 
+  // Watchdog: item classes, the record of an expired item and the cycles in which it is logged
+  typedef enum int {
+    WatchTracker = 0,
+    WatchCopy = 1,
+    WatchFence = 2,
+    WatchExit = 3,
+    WatchWait = 4
+  } watch_class_e;
+
+  localparam int unsigned WatchPeriod = 512;
+  localparam int unsigned WatchShowCycles = 4;
+
+  function automatic err_rec_t watchdog_record(int unsigned sm, watch_class_e item,
+                                               int unsigned index);
+    err_rec_t rec;
+    rec.kind   = ErrWatchdog;
+    rec.sm     = SmW'(sm);
+    rec.source = SmW'(sm);
+    rec.offset = 18'((int'(item) << 8) | (index & 'h7f));
+    return rec;
+  endfunction
+
+  // An item started in cycle start is logged from start + L and seen in the registers by
+  // start + 1.5 L + 4, where L is 1024 cycles per unit of the limit field
+  function automatic void watchdog_window(longint unsigned start, int unsigned limit,
+                                          output longint unsigned first,
+                                          output longint unsigned last);
+    first = start + 2 * WatchPeriod * limit;
+    last  = start + 3 * WatchPeriod * limit + WatchShowCycles;
+  endfunction
+
+  function automatic void ref_log_watchdog(int unsigned sm, watch_class_e item,
+                                           int unsigned index);
+    err_rec_t rec = watchdog_record(sm, item, index);
+    ref_log(ErrWatchdog, sm, sm, rec.offset);
+  endfunction
+
   // Origin of every written value, kept only when diagnosing
   bit trace_writes;
   string write_origin[logic [31:0]];
@@ -838,9 +875,12 @@ package imd_ref_pkg;
     int unsigned destination = in.addr[OffsetW-1:0];
     int unsigned words = in.bytes / 4;
     logic [31:0] image[];
+    bit poisoned = 1'b0;
     if (status != StOk) return status;
+
+    // Read the source once; a poisoned word reads as zero and is sent as read
     image = new[words];
-    for (int w = 0; w < words; w++) void'(bank_read(sm, source / 4 + w, sm, image[w]));
+    for (int w = 0; w < words; w++) poisoned |= bank_read(sm, source / 4 + w, sm, image[w]);
     for (int r = 0; r < MaxSms; r++) begin
       int unsigned phys;
       if (!in.rank_mask[r]) continue;
@@ -861,6 +901,9 @@ package imd_ref_pkg;
         else if (status == StOk) status = StUnsupported;
       end
     end
+
+    // Poison outranks every failure that an acknowledgment brings
+    if (poisoned) status = StPoison;
     return status;
   endfunction
 
