@@ -177,6 +177,20 @@ package imd_order_pkg;
       return 1'b1;
     endfunction
 
+    // A release also covers every write that an earlier release of the same SM covered. In the
+    // same batch it waits for the widest scope, and in a later batch its epoch change waits for
+    // every write of the epochs before it.
+    function bit covered_earlier(int a, int f);
+      foreach (events[g]) begin
+        if (events[g].kind != OrdFence || !events[g].is_release) continue;
+        if (events[g].sm != events[f].sm || g == f) continue;
+        if (!accepted_before(events[a], events[g]) || !accepted_before(events[g], events[f]))
+          continue;
+        if (in_scope(events[a], events[g])) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     function bit is_access(ord_event_t event_entry);
       return event_entry.kind inside {OrdWrite, OrdRead};
     endfunction
@@ -217,8 +231,8 @@ package imd_order_pkg;
         foreach (events[a]) begin
           if (events[a].sm != events[f].sm || !is_access(events[a])) continue;
           if (!accepted_before(events[a], events[f])) continue;
-          if (events[f].is_release && events[a].kind == OrdWrite && in_scope(events[a], events[f]))
-          begin
+          if (events[f].is_release && events[a].kind == OrdWrite &&
+              (in_scope(events[a], events[f]) || covered_earlier(a, f))) begin
             if (events[f].complete < hi[a]) hi[a] = events[f].complete;
             if (events[f].arrive_flip >= 0) order(a, events[f].arrive_flip);
           end
