@@ -35,6 +35,9 @@ model performs it on its images and records the response it expects:
   cluster, with nothing written,
 * ``StPoison`` and zero data for a lane that read an uncorrectable word,
   and for an atomic lane, no write,
+* ``StPoison`` for a bulk copy that read an uncorrectable source word. The
+  copy still lands, and the poisoned word arrives as the read returned it,
+  which is zero with good check bits,
 * the data of every passing lane, in the beat layout of the
   specification, and the response ``status`` of the lowest failing lane.
 
@@ -76,7 +79,11 @@ sub-word stores to different bytes) explicitly.
 
 The ordering checker for the litmus shapes of the specification (message
 passing, store buffering, IRIW and data signaled through a barrier) joins
-the model with the fences. Without fences every outcome of those shapes
+the model with the fences. A release bounds every earlier write of its SM
+in its own scope, and also every write that an earlier release of the same
+SM bounds. Both cases follow from the epoch rule of the specification: in
+the same batch the release waits for the widest scope, and in a later batch
+its epoch change waits for every write of the epoch before. Without fences every outcome of those shapes
 is allowed, so a checker now could not fail.
 
 Testbench
@@ -285,11 +292,14 @@ Synchronization, copies and exit
        and invalidate handshakes with random delays, response
        backpressure, a release reporting a failed posted store, a fence
        with nothing outstanding, reset in mid-fence and a fence in the
-       first cycle after it, acquires against later loads
+       first cycle after it, acquires against later loads, releases of
+       every scope taken while a release of another scope waits on a held
+       store (batches, beats in warp order, the drain raised only after the
+       counts are zero)
      - ``fence_epoch``, ``fence_local_cbar``, ``fence_bulk``,
        ``fence_device``, ``fence_backpressure``, ``fence_posted_error``,
        ``fence_idle``, ``fence_reset``, ``scope_release``,
-       ``scope_acquire``, ``scope_posted``
+       ``scope_acquire``, ``scope_posted``, ``release_mixed_wait``
    * - Cluster barrier
      - Release latency at 2, 4, 8 and 16 SMs with 1 and 16 warps, clusters
        of different sizes at once, an arrive waiting for pending writes,
@@ -299,18 +309,24 @@ Synchronization, copies and exit
    * - Transaction barriers
      - Bytes before the expect, a local store then an own-rank expect, a
        poisoned barrier with parked waits, 64 parked waits and one more,
-       one wake beat per flip with its mask
+       one wake beat per flip with its mask, a wait woken by one copy while
+       another copy still lands on the same banks (local reads after the
+       wake must find the whole copy), a wait for the next phase parked
+       right after a flip with the atomic pipeline idle
      - ``txbar_early``, ``txbar_own_expect``, ``txbar_poison``,
-       ``txbar_waiters``, ``txbar_wake_mask``
+       ``txbar_waiters``, ``txbar_wake_mask``, ``txbar_copy_wake``,
+       ``txbar_flip_park``
    * - Bulk copies and multicast
      - A 16 KiB multicast to four ranks with the consumers waiting on their
        barriers, overlapping multicasts from every SM, eight copies and a
        ninth, a 64 KiB copy, every bad argument, the acknowledgment after
        every earlier flit under bank conflicts, random mixed traffic, reset
-       in mid-copy, and the copy bandwidths
+       in mid-copy, the copy bandwidths, a source word with an
+       uncorrectable error copied aligned, realigned and by multicast, then
+       repaired
      - ``mcast16k``, ``mcast_overlap``, ``copy_eight``, ``copy_64k``,
        ``copy_args``, ``copy_ack_order``, ``copy_random``, ``copy_reset``,
-       ``copy_bandwidth``, ``bulk``, ``bulk_rate``
+       ``copy_bandwidth``, ``bulk``, ``bulk_rate``, ``copy_poison``
    * - Exit
      - A peer's CAS in flight at exit, exit during an inbound multicast,
        exit with the block's own writes unacknowledged, every operation to
@@ -321,6 +337,13 @@ Synchronization, copies and exit
      - Several errors of one node in one cycle and of every node at once,
        overflow, the interrupt raised and cleared
      - ``errlog``
+   * - Watchdog
+     - Both limits written, a tracker, a copy, a fence and a parked wait
+       held past the limit, each logged once inside its window with its
+       class and index and left running, the expiry registers set while
+       they are held and clear after, items held under the limit never
+       logged
+     - ``watchdog_limits``
 
 Review cases
 ------------
@@ -350,7 +373,7 @@ Measurements
 ============
 
 The measurements run in the ``16sm_256k`` configuration, except the load
-latency, which every configuration measures. Each prints a ``MEASURE``
+latency and the copy rates, which every configuration measures. Each prints a ``MEASURE``
 line beside its target and fails the test when the target is missed.
 
 .. list-table::
@@ -378,6 +401,11 @@ line beside its target and fails the test when the target is missed.
        the 15 other SMs load 128 bytes from it. Remote words returned per
        1,000-cycle window, worst of three, at shares 4/16 and 2/16
      - ``BANKS`` x 1,000 x share / 16
+   * - Counted copy rate (``copy_bandwidth``)
+     - A 16 KiB unicast copy counted into a barrier that shares banks with
+       the data, from command accepted to completion beat, against the same
+       copy without the barrier
+     - 90% of the rate without the barrier
 
 Stores are posted, so the throughput tests count the bytes the issue port
 accepts. Once every tracker is busy, the issue port accepts a store only
@@ -414,6 +442,9 @@ list. The load latency is the same in every configuration.
    * - Remote share 2/16, 16 SMs, 32 banks
      - 4,056 words in the lowest window
      - 4,000 words
+   * - Counted copy rate, 4 SMs (``copy_bandwidth``)
+     - 51.1% (15.63 of 30.57 B/cycle), fails
+     - 90%
 
 The all-to-all figure depends on the random destinations. An earlier
 build gave a worst SM of 72.1% with the same seed, so the design sits at
@@ -544,6 +575,14 @@ be hit.
    * - Error log
      - ``c_errors_one_node``, ``c_errors_every_node``, ``c_log_overflow``,
        ``c_irq_raised``, ``c_irq_cleared``, ``c_log_cleared``
+   * - Watchdog
+     - ``c_watchdog_limit_set``, ``c_watchdog_wait_limit_set``,
+       ``c_watchdog_logged``, ``c_watchdog_wait_logged``
+   * - Poisoned copies, releases and wakes
+     - ``c_copy_poisoned``, ``c_release_behind_release`` (a release taken
+       while one of another scope is open on the SM), ``c_wait_after_wake``
+       (a wait taken within 16 cycles of a wake on the SM),
+       ``c_wake_during_copy``
 
 The litmus outcomes, the ordering checker and the measurements are judged
 by the tests themselves and have no cover points.

@@ -730,6 +730,80 @@ module imd_tb_cover
   c_relaunch: cover property (@(posedge clk) disable iff (!rst_n) relaunch);
   c_reset_in_exit: cover property (@(posedge clk) $fell(rst_n) && exit_open_any);
 
+  // Watchdog, poisoned copies, releases behind releases and wakes near flips and copies
+  localparam logic [ApbAddrW-1:0] RegWdogLimit = 12'h050;
+  localparam logic [ApbAddrW-1:0] RegWdogWaitLimit = 12'h054;
+  localparam logic [ApbAddrW-1:0] RegWdogWaitExpired = 12'h05C;
+
+  logic [Sms-1:0][Warps-1:0] release_open;
+  scope_e [Sms-1:0][Warps-1:0] release_scope;
+  logic [Sms-1:0][4:0] since_wake;
+  logic release_behind_release;
+  logic wait_after_wake;
+  logic wake_during_copy;
+  logic copy_poisoned;
+
+  // Track open releases and recent wakes per SM
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_open <= '0;
+      for (int sm = 0; sm < Sms; sm++) since_wake[sm] <= '1;
+    end else begin
+      for (int sm = 0; sm < Sms; sm++) begin
+        if (command[sm] && issue_beat[sm].cmd.op == OpFenceRel) begin
+          release_open[sm][issue_beat[sm].cmd.warp] <= 1'b1;
+          release_scope[sm][issue_beat[sm].cmd.warp] <= issue_beat[sm].cmd.scope;
+        end
+        if (wrsp_valid[sm] && wrsp_ready[sm] && wrsp[sm].op == OpFenceRel) begin
+          release_open[sm][wrsp[sm].warp] <= 1'b0;
+        end
+        if (wrsp_valid[sm] && wrsp_ready[sm] && wrsp[sm].op == OpTxbarWait) since_wake[sm] <= '0;
+        else if (since_wake[sm] != '1) since_wake[sm] <= since_wake[sm] + 5'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    release_behind_release = 1'b0;
+    wait_after_wake = 1'b0;
+    wake_during_copy = 1'b0;
+    copy_poisoned = 1'b0;
+    for (int sm = 0; sm < Sms; sm++) begin
+      if (command[sm] && issue_beat[sm].cmd.op == OpFenceRel) begin
+        for (int warp = 0; warp < Warps; warp++) begin
+          if (release_open[sm][warp] && release_scope[sm][warp] != issue_beat[sm].cmd.scope) begin
+            release_behind_release = 1'b1;
+          end
+        end
+      end
+      if (command[sm] && issue_beat[sm].cmd.op == OpTxbarWait && since_wake[sm] < 5'd16) begin
+        wait_after_wake = 1'b1;
+      end
+      if (wrsp_valid[sm] && wrsp_ready[sm] && wrsp[sm].op == OpTxbarWait) begin
+        for (int other = 0; other < Sms; other++) begin
+          if (other != sm && bulk_open[other] != 0) wake_during_copy = 1'b1;
+        end
+      end
+      if (wrsp_valid[sm] && wrsp_ready[sm] && wrsp[sm].op == OpBulk && wrsp[sm].status == StPoison)
+      begin
+        copy_poisoned = 1'b1;
+      end
+    end
+  end
+
+  c_watchdog_limit_set: cover property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && pready && pwrite && paddr == RegWdogLimit && pwdata[15:0] != 16'd64);
+  c_watchdog_wait_limit_set: cover property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && pready && pwrite && paddr == RegWdogWaitLimit && pwdata[15:0] != 16'd0);
+  c_watchdog_logged: cover property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && pready && !pwrite && paddr == RegErrInfo && prdata[2:0] == 3'(ErrWatchdog));
+  c_watchdog_wait_logged: cover property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && pready && !pwrite && paddr == RegWdogWaitExpired && prdata != '0);
+  c_copy_poisoned: cover property (@(posedge clk) disable iff (!rst_n) copy_poisoned);
+  c_release_behind_release: cover property (@(posedge clk) disable iff (!rst_n) release_behind_release);
+  c_wait_after_wake: cover property (@(posedge clk) disable iff (!rst_n) wait_after_wake);
+  c_wake_during_copy: cover property (@(posedge clk) disable iff (!rst_n) wake_during_copy);
+
 endmodule
 
 bind imd_tb_top imd_tb_cover u_cover (.*);
