@@ -113,17 +113,17 @@ nothing competes with it. The four stages are:
      - Work
    * - Buffer write
      - *t*
-     - The flit and its destination are written into the input FIFO of
-       its channel.
+     - The flit is written into the input's buffer RAM, and its
+       destination into the FIFO of its channel.
    * - Allocation
      - *t* + 1
      - Each input offers one head, and each output grants up to two
-       offers. A granted head is copied into the input's switch register
-       and popped, and its credit pulse is registered, so ``in_credit_o``
-       pulses in cycle *t* + 2.
+       offers. The input's buffer RAM reads the offered flit. A granted
+       head is popped, and its credit pulse is registered, so
+       ``in_credit_o`` pulses in cycle *t* + 2.
    * - Traversal
      - *t* + 2
-     - The crossbar moves up to two switch registers to each output,
+     - The crossbar moves up to two buffer RAM outputs to each output,
        which writes them into free entries of its buffer.
    * - Link
      - *t* + 3
@@ -131,19 +131,20 @@ nothing competes with it. The four stages are:
        loads the flit into the link register.
 
 The long paths at 16 ports sit in separate stages. The allocation stage
-starts from the FIFO read pointers and ages and ends at the FIFO pointers
-and the switch register enables. It holds the head read, the room check,
-the channel pick, one age comparison matrix shared by all outputs and two
-16-input reductions per output. Each output's room is computed from
-registered counts and from the registered valid and channel of each grant
-slot, so it does not wait for the crossbar. The 16-way crossbar runs in
-the traversal stage from the switch registers and the registered grant
-selects. A Yosys mapping of the 16-port, 2-channel router onto two-input
-gates puts its longest path at 51 gate levels, on the allocation path.
-In ``make synth`` the 16-port response router meets 1.875 ns at the slow
-corner with 64 ps of setup slack before placement, on the path from an
-output's bank count through its room, the allocation and the pop into an
-input FIFO's count.
+starts from the FIFO read pointers, the ages and the room registers, and
+ends at the FIFO pointers, the ages, the buffer RAM read address and the
+room registers of the next cycle. It holds the head read, the channel
+pick, one age comparison matrix shared by all outputs and two 16-input
+reductions per output. The room of each output is prepared in the cycle
+before (see Output buffer), so the counts and comparisons behind it are
+not on the allocation path. The 16-way crossbar runs in the traversal
+stage from the buffer RAM outputs and the registered grant selects, and
+ends at the write ports of the output RAMs.
+
+In the previous release the worst path of the response router in
+``make synth`` ran from an output's bank count through its room, the
+allocation and the pop into an input FIFO's count, with 64 ps of setup
+slack before placement at the slow corner.
 
 Allocator
 =========
@@ -188,6 +189,29 @@ A head saturates after waiting 63 cycles, which in the tests happened
 only while targets withheld credit. Saturated heads share the rotating
 tie-break, for which no bound is claimed.
 
+Input buffer
+============
+
+Each input keeps the flits of both channels in one one-read one-write
+RAM behind ``imd_sram_1r1w``. Only the destination mask and the multicast
+mark of each flit sit in the FIFO of its channel, because the allocator
+reads them in every cycle. Each channel owns ``InDepth`` rows of the RAM
+at a fixed base, and its row pointers advance with the FIFO's push and
+pop. A ``Multicast`` router gives every channel one more row, for the
+reason given under Multicast.
+
+The flit is written in the buffer write stage. In the allocation stage
+the RAM reads the row of the head that the input offers, or the row of
+the multicast stage when the stage offers, so the RAM output holds the
+flit in the traversal stage and no switch register is needed. A head is
+offered at the earliest in the cycle after its write, so a row is never
+read in the cycle it is written.
+
+With ``IMD_ASAP7_MACROS`` the RAM of each input is seven
+``fakeregfile_32x46`` macros in the response router (288-bit flits,
+8 rows) and eight in the request router (365-bit flits, 2 channels of
+9 rows at bases 0 and 16).
+
 Output buffer
 =============
 
@@ -212,6 +236,14 @@ A bank that fills while the other still has rows withholds room until one
 of its flits leaves. In the router test this costs 0.008 flit per cycle
 and input of uniform throughput at 16 ports and 2 channels.
 
+The room is a register. In each cycle the output works out the counts
+it will have in the next cycle and prepares the room for none, one and
+two grants landing, and this cycle's grants select one of them at the
+end of the allocation. The room is therefore exact, and the allocation
+starts from a register instead of from the counts. The assertion
+``room_exact_a`` compares it with the room worked out from the present
+counts in every cycle.
+
 With ``IMD_ASAP7_MACROS`` each bank of the request router is eight
 ``fakeregfile_32x46`` macros (365-bit flits), and each bank of the
 response router seven (288-bit flits).
@@ -235,17 +267,22 @@ Multicast
 With ``Multicast`` set, ``imd_mcast`` forks every bulk-channel flit whose
 mask has more than one bit. Such a flit is marked when it is written into
 the input FIFO. When it reaches the head of the bulk FIFO it moves into the
-input's multicast stage, a register that takes the place of the bulk head
-until the flit has forked, so a later bulk flit of that input cannot pass
-it. Moving into the stage frees the FIFO entry and returns its credit. A
-stage is loaded again in the cycle its flit forks, so one input can fork a
+input's multicast stage, which takes the place of the bulk head until the
+flit has forked, so a later bulk flit of that input cannot pass it. Moving
+into the stage frees the FIFO entry and returns its credit. A stage is
+loaded again in the cycle its flit forks, so one input can fork a
 multicast flit every cycle.
+
+The stage keeps only the buffer row of its flit, and the flit stays in
+that row until it forks. The bulk channel has ``InDepth`` + 1 rows, so
+the ``InDepth`` entries that the source can fill behind the stage never
+reach the stage's row.
 
 The stage collects its outputs through the normal allocator. It offers
 the outputs of its mask that have room and that no stage holds, with the
 stage's own age, and each output that grants it is held for it. In the
-cycle it holds or wins every output of its mask, the flit is loaded into
-the input's switch register and crosses to all those outputs at once,
+cycle it holds or wins every output of its mask, the flit is read from
+its row and crosses to all those outputs at once,
 through the same write slots as a unicast flit. A freed output credit
 therefore goes to the oldest offer at that output, unicast or multicast.
 
@@ -281,6 +318,58 @@ no allocation path. Without ``Multicast`` none of this logic is generated.
 
 The grant bound below is claimed only while no multicast stage is
 waiting, and ``grant_bound_a`` counts only those cycles.
+
+Area
+====
+
+Most of the router's area is storage and the crossbar. The table breaks
+down the 16-port response router of the previous release, which
+``make synth-rsp_router`` mapped to 588,518 cells and 47,552 flops. The
+FIFO, output and arbiter rows come from the flow's synthesis step run on
+each submodule alone as its own top, with ``syn/config.mk``. The last row
+is the rest of the unit, which is the crossbar, the switch registers and
+the allocation logic.
+
+.. list-table:: Response router before the change, 16 ports
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Part
+     - Cells each
+     - Cells
+     - Flops
+   * - Input FIFO, 8 entries of 305 bits
+     - 11,941
+     - 191,056
+     - 39,200
+   * - Output port with its 14 RAM macros
+     - 3,382
+     - 54,112
+     - 3,184
+   * - Age arbiter
+     - 1,332
+     - 21,312
+     - 64
+   * - Crossbar, switch registers and allocation
+     -
+     - 322,038
+     - 5,104
+
+The input FIFOs held 82% of the flops. A FIFO of eight 305-bit entries
+in flops is 1,772 um2 of cells, while seven ``fakeregfile_32x46`` macros
+hold the same flits in 577 um2 of macro area (82.4 um2 each in the
+library), and only 8 of their 32 rows are used. The FIFOs therefore
+moved into RAM, as the output buffers had before, and only the 17 bits
+of destination and multicast mark per entry stay in flops. That FIFO
+maps to 741 cells. The RAM output also takes the place of the switch
+register, so no pipeline stage is added.
+
+The crossbar selected each slot's flit with a multiplexer tree on an
+encoded input number. The flow maps that tree for the 32 write slots of
+288 bits to 254,420 cells (23,978 um2), and an AND-OR of the registered
+one-hot selects to 122,368 cells (14,109 um2), each synthesized alone.
+The crossbar is now the AND-OR. It needs the output speedup of two and
+stays the largest part of the router.
 
 Reset
 =====

@@ -28,13 +28,18 @@ module imd_router #(
   localparam int unsigned OutEntries = 28;
   localparam int unsigned OutReserve = 4;
   localparam int unsigned FifoCountW = $clog2(InDepth + 1);
-  localparam int unsigned PortW = $clog2(Ports);
   localparam int unsigned BulkChannel = (Channels > 1) ? imd_pkg::ChannelBulk : 0;
+  // A multicast stage keeps its flit in the row it left, so the bulk rows need one spare
+  localparam int unsigned ChannelRows = Multicast ? InDepth + 1 : InDepth;
+  localparam int unsigned RowW = $clog2(ChannelRows);
+  localparam int unsigned BufferDepth = (Channels > 1) ? (Channels << RowW) : ChannelRows;
+  localparam int unsigned BufferAddrW = (Channels > 1) ? ChannelW + RowW : RowW;
+
+  typedef logic [RowW-1:0] row_t;
 
   typedef struct packed {
     logic             multi;
     logic [Ports-1:0] dest;
-    flit_t            flit;
   } entry_t;
 
   // Input buffers
@@ -42,6 +47,12 @@ module imd_router #(
   logic   [   Ports-1:0][Channels-1:0]                 push_ready;
   logic   [   Ports-1:0][Channels-1:0]                 head_valid;
   entry_t [   Ports-1:0][Channels-1:0]                 head;
+  row_t   [   Ports-1:0][Channels-1:0]                 write_row_q;
+  row_t   [   Ports-1:0][Channels-1:0]                 read_row_q;
+  logic   [   Ports-1:0]                               buffer_write;
+  logic   [   Ports-1:0][BufferAddrW-1:0]              buffer_write_addr;
+  logic   [   Ports-1:0][BufferAddrW-1:0]              buffer_read_addr;
+  logic   [   Ports-1:0][$bits(flit_t)-1:0]            buffer_rdata;
   logic   [   Ports-1:0][Channels-1:0][FifoCountW-1:0] fifo_count;
   logic   [   Ports-1:0][Channels-1:0]                 pop;
   logic   [   Ports-1:0][Channels-1:0][      AgeW-1:0] age_q;
@@ -68,7 +79,7 @@ module imd_router #(
   logic   [   Ports-1:0]                               stage_valid;
   logic   [   Ports-1:0][   Ports-1:0]                 stage_request;
   logic   [   Ports-1:0][      AgeW-1:0]               stage_age;
-  flit_t  [   Ports-1:0]                               stage_flit;
+  row_t   [   Ports-1:0]                               stage_row;
   logic   [   Ports-1:0]                               stage_offered;
   logic   [   Ports-1:0]                               stage_load;
   logic   [   Ports-1:0]                               stage_fork;
@@ -76,15 +87,16 @@ module imd_router #(
   logic   [   Ports-1:0][   Ports-1:0]                 holder;
 
   // Traversal
-  flit_t  [   Ports-1:0]                               switch_flit_q;
+  logic   [   Ports-1:0][         1:0]                 grant_valid;
   logic   [   Ports-1:0][         1:0][  ChannelW-1:0] grant_channel;
-  logic   [   Ports-1:0][         1:0][  ChannelW-1:0] slot_channel_q;
   logic   [   Ports-1:0][         1:0][     Ports-1:0] select_q;
-  logic   [   Ports-1:0][         1:0][     PortW-1:0] select_index;
-  logic   [   Ports-1:0][         1:0]                 slot_valid_q;
   flit_t  [   Ports-1:0][         1:0]                 write_flit;
   logic   [   Ports-1:0][Channels-1:0]                 room;
   logic   [   Ports-1:0][Channels-1:0]                 in_credit_q;
+
+  function automatic row_t next_row(row_t row);
+    return (row == row_t'(ChannelRows - 1)) ? '0 : row + 1'b1;
+  endfunction
 
   // Mark destination masks that are not exactly one port; the slang frontend of the synthesis
   // flow does not map $onehot, so the test is written out
@@ -111,11 +123,7 @@ module imd_router #(
           .rst_n       (rst_n),
           .push_valid_i(push[port][channel]),
           .push_ready_o(push_ready[port][channel]),
-          .push_data_i ('{
-              multi: in_multi[port],
-              dest: in_dest_i[port],
-              flit: in_flit_i[port]
-          }),
+          .push_data_i ('{multi: in_multi[port], dest: in_dest_i[port]}),
           .pop_valid_o (head_valid[port][channel]),
           .pop_ready_i (pop[port][channel]),
           .pop_data_o  (head[port][channel]),
@@ -133,6 +141,21 @@ module imd_router #(
         end
       end
 
+      // Follow the FIFO with the rows of its flits
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          write_row_q[port][channel] <= '0;
+          read_row_q[port][channel]  <= '0;
+        end else begin
+          if (push[port][channel] && push_ready[port][channel]) begin
+            write_row_q[port][channel] <= next_row(write_row_q[port][channel]);
+          end
+          if (pop[port][channel]) begin
+            read_row_q[port][channel] <= next_row(read_row_q[port][channel]);
+          end
+        end
+      end
+
       // Offer only heads whose output queue has room; a multicast head offers from its stage
       if (Multicast && channel == BulkChannel) begin : g_bulk
         assign eligible[port][channel] = stage_valid[port] ? |stage_request[port] :
@@ -143,6 +166,32 @@ module imd_router #(
             |(head[port][channel].dest & room_by_channel[channel]);
       end
     end
+
+    // Keep the flits of both channels in one RAM, with each channel's rows at a fixed base
+    always_comb begin
+      row_t write_row;
+      write_row = write_row_q[port][0];
+      for (int unsigned channel = 1; channel < Channels; channel++) begin
+        if (in_channel_i[port] == ChannelW'(channel)) begin
+          write_row = write_row_q[port][channel];
+        end
+      end
+      buffer_write[port] = |(push[port] & push_ready[port]);
+      buffer_write_addr[port] = BufferAddrW'({in_channel_i[port], write_row});
+    end
+
+    imd_sram_1r1w #(
+        .Depth(BufferDepth),
+        .Width($bits(flit_t))
+    ) u_buffer (
+        .clk         (clk),
+        .read_i      (offer_valid[port]),
+        .read_addr_i (buffer_read_addr[port]),
+        .rdata_o     (buffer_rdata[port]),
+        .write_i     (buffer_write[port]),
+        .write_addr_i(buffer_write_addr[port]),
+        .wdata_i     (in_flit_i[port])
+    );
   end
 
   always_comb begin
@@ -198,28 +247,29 @@ module imd_router #(
     logic  [Ports-1:0]            bulk_valid;
     logic  [Ports-1:0]            bulk_multi;
     logic  [Ports-1:0][Ports-1:0] bulk_dest;
-    flit_t [Ports-1:0]            bulk_flit;
+    row_t  [Ports-1:0]            bulk_row;
 
     always_comb begin
       for (int unsigned port = 0; port < Ports; port++) begin
         bulk_valid[port] = head_valid[port][BulkChannel];
         bulk_multi[port] = head[port][BulkChannel].multi;
         bulk_dest[port]  = head[port][BulkChannel].dest;
-        bulk_flit[port]  = head[port][BulkChannel].flit;
+        bulk_row[port]   = read_row_q[port][BulkChannel];
       end
     end
 
+    // The stage holds the buffer row of its flit, which stays unwritten until the fork
     imd_mcast #(
         .Ports (Ports),
         .AgeW  (AgeW),
-        .flit_t(flit_t)
+        .flit_t(row_t)
     ) u_mcast (
         .clk            (clk),
         .rst_n          (rst_n),
         .head_valid_i   (bulk_valid),
         .head_multi_i   (bulk_multi),
         .head_dest_i    (bulk_dest),
-        .head_flit_i    (bulk_flit),
+        .head_flit_i    (bulk_row),
         .room_i         (room_by_channel[BulkChannel]),
         .stage_offered_i(stage_offered),
         .first_i        (first),
@@ -227,7 +277,7 @@ module imd_router #(
         .stage_valid_o  (stage_valid),
         .stage_request_o(stage_request),
         .stage_age_o    (stage_age),
-        .stage_flit_o   (stage_flit),
+        .stage_flit_o   (stage_row),
         .load_o         (stage_load),
         .fork_o         (stage_fork),
         .reserved_o     (reserved),
@@ -237,7 +287,7 @@ module imd_router #(
     assign stage_valid = '0;
     assign stage_request = '0;
     assign stage_age = '0;
-    assign stage_flit = '0;
+    assign stage_row = '0;
     assign stage_load = '0;
     assign stage_fork = '0;
     assign reserved = '0;
@@ -299,13 +349,12 @@ module imd_router #(
     end
   end
 
-  // Load the switch registers
-  always_ff @(posedge clk) begin
+  // Read the offered flit, so the buffer output is the switch register after a grant
+  always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
-      if (granted[port]) begin
-        switch_flit_q[port] <= stage_offered[port] ? stage_flit[port] :
-            head[port][offer_channel[port]].flit;
-      end
+      row_t read_row;
+      read_row = stage_offered[port] ? stage_row[port] : read_row_q[port][offer_channel[port]];
+      buffer_read_addr[port] = BufferAddrW'({offer_channel[port], read_row});
     end
   end
 
@@ -318,9 +367,11 @@ module imd_router #(
     end
   end
 
-  // Register each slot's valid and channel, so the output buffers skip the crossbar delay
+  // Pass each slot's valid and channel to the output, which registers them
   always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
+      grant_valid[port][0] = |select_next[port][0];
+      grant_valid[port][1] = |select_next[port][1];
       grant_channel[port] = '0;
       for (int unsigned source = 0; source < Ports; source++) begin
         grant_channel[port][0] |= offer_channel[source] & {ChannelW{select_next[port][0][source]}};
@@ -332,32 +383,25 @@ module imd_router #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       select_q       <= '0;
-      slot_valid_q   <= '0;
-      slot_channel_q <= '0;
       in_credit_q    <= '0;
     end else begin
-      for (int unsigned port = 0; port < Ports; port++) begin
-        select_q[port][0] <= select_next[port][0];
-        select_q[port][1] <= select_next[port][1];
-        slot_valid_q[port][0] <= |select_next[port][0];
-        slot_valid_q[port][1] <= |select_next[port][1];
-      end
-      slot_channel_q <= grant_channel;
+      select_q       <= select_next;
       in_credit_q    <= pop;
     end
   end
 
   assign in_credit_o = in_credit_q;
 
-  // Cross the switch
+  // Cross the switch as an AND-OR of the one-hot selects, which maps to about half the cells of
+  // a multiplexer tree on an encoded select
   always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
       for (int unsigned slot = 0; slot < 2; slot++) begin
-        select_index[port][slot] = '0;
+        write_flit[port][slot] = '0;
         for (int unsigned source = 0; source < Ports; source++) begin
-          select_index[port][slot] |= PortW'(source) & {PortW{select_q[port][slot][source]}};
+          write_flit[port][slot] |= flit_t'(buffer_rdata[source] &
+              {$bits(flit_t){select_q[port][slot][source]}});
         end
-        write_flit[port][slot] = switch_flit_q[select_index[port][slot]];
       end
     end
   end
@@ -373,8 +417,8 @@ module imd_router #(
     ) u_output (
         .clk            (clk),
         .rst_n          (rst_n),
-        .write_valid_i  (slot_valid_q[port]),
-        .write_channel_i(slot_channel_q[port]),
+        .grant_valid_i  (grant_valid[port]),
+        .grant_channel_i(grant_channel[port]),
         .write_flit_i   (write_flit[port]),
         .room_o         (room[port]),
         .out_valid_o    (out_valid_o[port]),

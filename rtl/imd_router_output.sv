@@ -10,8 +10,8 @@ module imd_router_output #(
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
-    input  logic  [         1:0]               write_valid_i,
-    input  logic  [         1:0][ChannelW-1:0] write_channel_i,
+    input  logic  [         1:0]               grant_valid_i,
+    input  logic  [         1:0][ChannelW-1:0] grant_channel_i,
     input  flit_t [         1:0]               write_flit_i,
     output logic  [Channels-1:0]               room_o,
     output logic                               out_valid_o,
@@ -37,6 +37,11 @@ module imd_router_output #(
   logic   [   Banks-1:0][     RowW-1:0] bank_row;
   logic   [   Banks-1:0][RowCountW-1:0] bank_used_q;
   logic   [   Banks-1:0][RowCountW-1:0] bank_claimed;
+  logic   [   Banks-1:0][RowCountW-1:0] bank_used_next;
+  logic   [   Banks-1:0]                bank_fits_one;
+  logic   [   Banks-1:0]                bank_fits_two;
+  logic   [   Banks-1:0]                bank_lands_next;
+  logic                                 primary_next;
   logic   [   Banks-1:0]                bank_write;
   logic   [   Banks-1:0]                bank_late;
   flit_t  [   Banks-1:0]                bank_wdata;
@@ -51,7 +56,13 @@ module imd_router_output #(
   logic   [Channels-1:0][         1:0]  push;
   logic   [Channels-1:0][  CountW-1:0]  count;
   logic   [Channels-1:0][  ClaimW-1:0]  claimed;
+  logic   [Channels-1:0][  ClaimW-1:0]  count_next;
+  logic   [Channels-1:0][         1:0]  lands_next;
+  logic   [Channels-1:0][         2:0]  fits_next;
   logic                                 banks_have_room;
+  logic   [Channels-1:0]                room_q;
+  logic   [         1:0]                write_valid_q;
+  logic   [         1:0][ChannelW-1:0]  write_channel_q;
   logic   [Channels-1:0]                head_valid;
   index_t [Channels-1:0]                head_index;
   logic   [Channels-1:0]                credit;
@@ -63,6 +74,17 @@ module imd_router_output #(
   logic                                 out_valid_q;
   logic   [ChannelW-1:0]                out_channel_q;
   logic                                 out_bank_q;
+
+  // Register the grants, which land in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q   <= '0;
+      write_channel_q <= '0;
+    end else begin
+      write_valid_q   <= grant_valid_i;
+      write_channel_q <= grant_channel_i;
+    end
+  end
 
   // Split entries into two banks by the low index bit
   always_comb begin
@@ -92,13 +114,13 @@ module imd_router_output #(
   // Send a lone flit to the emptier bank and a pair to both banks
   assign primary = (bank_used_q[0] > bank_used_q[1]);
   assign slot_bank[0] = primary;
-  assign slot_bank[1] = write_valid_i[0] ? !primary : primary;
+  assign slot_bank[1] = write_valid_q[0] ? !primary : primary;
 
   always_comb begin
     for (int unsigned slot = 0; slot < 2; slot++) begin
       slot_index[slot] = {bank_row[slot_bank[slot]], slot_bank[slot]};
       slot_lands[slot] = '0;
-      slot_lands[slot][slot_bank[slot]] = write_valid_i[slot];
+      slot_lands[slot][slot_bank[slot]] = write_valid_q[slot];
     end
   end
 
@@ -127,7 +149,7 @@ module imd_router_output #(
   always_comb begin
     taken = '0;
     for (int unsigned slot = 0; slot < 2; slot++) begin
-      if (write_valid_i[slot]) begin
+      if (write_valid_q[slot]) begin
         taken[slot_index[slot]] = 1'b1;
       end
     end
@@ -147,7 +169,7 @@ module imd_router_output #(
   for (genvar channel = 0; channel < Channels; channel++) begin : g_channel
     always_comb begin
       for (int unsigned slot = 0; slot < 2; slot++) begin
-        push[channel][slot] = write_valid_i[slot] && (write_channel_i[slot] == ChannelW'(channel));
+        push[channel][slot] = write_valid_q[slot] && (write_channel_q[slot] == ChannelW'(channel));
       end
     end
 
@@ -180,31 +202,63 @@ module imd_router_output #(
     assign ready[channel] = head_valid[channel] && credit[channel];
   end
 
-  // Offer room only while each bank can take one more flit, because both grant slots may pick
-  // one channel and a pair lands in both banks
+  // Count entries in use per bank
   always_comb begin
-    banks_have_room = 1'b1;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       bank_claimed[bank] = bank_used_q[bank] + RowCountW'(slot_lands[0][bank]) +
           RowCountW'(slot_lands[1][bank]);
-      banks_have_room &= (bank_claimed[bank] < RowCountW'(Rows));
-    end
-    for (int unsigned channel = 0; channel < Channels; channel++) begin
-      room_o[channel] = (claimed[channel] + ClaimW'(2) <= ClaimW'(ChannelLimit)) &&
-          banks_have_room;
+      bank_used_next[bank] = bank_claimed[bank] - RowCountW'(bank_read[bank]);
     end
   end
 
-  // Count entries in use per bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_used_q <= '0;
     end else begin
-      for (int unsigned bank = 0; bank < Banks; bank++) begin
-        bank_used_q[bank] <= bank_claimed[bank] - RowCountW'(bank_read[bank]);
+      bank_used_q <= bank_used_next;
+    end
+  end
+
+  // Offer room only while the channel can take two more flits and each bank one more, because
+  // both grant slots may pick one channel and a pair lands in both banks. The room of the next
+  // cycle is prepared from the next counts for each number of grants landing, and the grants of
+  // this cycle pick one at the end, which keeps the room computation off the allocation path.
+  always_comb begin
+    primary_next = (bank_used_next[0] > bank_used_next[1]);
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      bank_fits_one[bank] = (bank_used_next[bank] < RowCountW'(Rows));
+      bank_fits_two[bank] = (bank_used_next[bank] + 1'b1 < RowCountW'(Rows));
+      bank_lands_next[bank] = (primary_next == 1'(bank)) ? |grant_valid_i : &grant_valid_i;
+    end
+    banks_have_room = 1'b1;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      banks_have_room &= bank_lands_next[bank] ? bank_fits_two[bank] : bank_fits_one[bank];
+    end
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      count_next[channel] = claimed[channel] - ClaimW'(send[channel]);
+      for (int unsigned landing = 0; landing <= 2; landing++) begin
+        fits_next[channel][landing] = (count_next[channel] + ClaimW'(landing + 2) <=
+            ClaimW'(ChannelLimit));
+      end
+      lands_next[channel] = '0;
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        lands_next[channel] += 2'(grant_valid_i[slot] &&
+            (grant_channel_i[slot] == ChannelW'(channel)));
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q <= '1;
+    end else begin
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        room_q[channel] <= fits_next[channel][lands_next[channel]] && banks_have_room;
+      end
+    end
+  end
+
+  assign room_o = room_q;
 
   // Pick one channel to drain, rotating
   if (Channels == 1) begin : g_single
@@ -255,6 +309,15 @@ module imd_router_output #(
   int entries_in_use;
   int queued;
   int banked;
+  logic [Channels-1:0] room_now;
+
+  // Work the room out again from the present state, which the prepared room must match
+  always_comb begin
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      room_now[channel] = (claimed[channel] + ClaimW'(2) <= ClaimW'(ChannelLimit)) &&
+          (bank_claimed[0] < RowCountW'(Rows)) && (bank_claimed[1] < RowCountW'(Rows));
+    end
+  end
 
   always_comb begin
     entries_in_use = $countones(~free_q);
@@ -267,6 +330,8 @@ module imd_router_output #(
 
   even_entries_a :
   assert property (@(posedge clk) (Entries % Banks) == 0);
+  room_exact_a :
+  assert property (@(posedge clk) disable iff (!rst_n) room_q == room_now);
   send_onehot_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(send));
   send_ready_a :
@@ -279,14 +344,14 @@ module imd_router_output #(
   assert property (@(posedge clk) disable iff (!rst_n) queued == banked);
   pair_splits_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   &write_valid_i |-> (slot_lands[0] & slot_lands[1]) == '0);
+                   &write_valid_q |-> (slot_lands[0] & slot_lands[1]) == '0);
   for (genvar slot = 0; slot < 2; slot++) begin : g_slot_check
     write_free_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     write_valid_i[slot] |-> free_q[slot_index[slot]]);
+                     write_valid_q[slot] |-> free_q[slot_index[slot]]);
     channel_range_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     write_valid_i[slot] |-> int'(write_channel_i[slot]) < Channels);
+                     write_valid_q[slot] |-> int'(write_channel_q[slot]) < Channels);
   end
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_check
     bank_bound_a :

@@ -141,7 +141,7 @@ The remote-share figure of the target alone and the models were not run again fo
 
 `make synth` runs the OpenROAD flow's synthesis on ASAP7 for the default build (16 SMs, 256 KiB, 32 banks, 64 trackers, every feature) and times each netlist at 533 MHz (1.875 ns) at the slow corner. You need the OpenROAD flow scripts, named by the environment variable `FLOW_HOME`. Every unit is synthesized as its own top level from the same `syn/config.mk` and `syn/imd.sdc`, because the whole 16-SM block would be millions of cells and the slang frontend emits one module per instance, so the node would be mapped sixteen times. The request and response routers are the 16-port `imd_router` with two channels and with one. The response router takes its flit type through `syn/imd_rsp_router.sv`, since a type parameter cannot be set from the flow. You can run one unit with `make synth-UNIT` (for example `make synth-target`). Outputs go to `build/syn`.
 
-Yosys reads the RTL with `read_slang` (`SYNTH_HDL_FRONTEND = slang`, `SYNTH_ARGS = -noabc`, so the flow's own ABC pass does the mapping). It keeps modules above 20,000 NAND2 areas (`SYNTH_MINIMUM_KEEP_SIZE`) and flattens the rest, because the slang frontend gives every instance its own module and each kept module costs one ABC start-up. The define `IMD_ASAP7_MACROS` switches the RAM wrappers to the platform macros. Each bank of `imd_sram_1rw` becomes one `fakeram7_2048x39`, the response slots and context queues behind `imd_sram_1r1w` become `fakeregfile_64x64` columns (`fakeregfile_128x64` at 128 trackers), and the two banks of each router output buffer become `fakeregfile_32x46` columns. Simulation and `make elab` use the wrappers' behavioural models, in which a read returns its word one cycle later and the output holds until the next read.
+Yosys reads the RTL with `read_slang` (`SYNTH_HDL_FRONTEND = slang`, `SYNTH_ARGS = -noabc`, so the flow's own ABC pass does the mapping). It keeps modules above 20,000 NAND2 areas (`SYNTH_MINIMUM_KEEP_SIZE`) and flattens the rest, because the slang frontend gives every instance its own module and each kept module costs one ABC start-up. The define `IMD_ASAP7_MACROS` switches the RAM wrappers to the platform macros. Each bank of `imd_sram_1rw` becomes one `fakeram7_2048x39`, the response slots and context queues behind `imd_sram_1r1w` become `fakeregfile_64x64` columns (`fakeregfile_128x64` at 128 trackers), and the input buffer of each router input and the two banks of each router output buffer become `fakeregfile_32x46` columns. Simulation and `make elab` use the wrappers' behavioural models, in which a read returns its word one cycle later and the output holds until the next read.
 
 The SDC sets the clock and gives every port other than the clock a maximum delay of 375 ps (20% of the period) and a minimum of 40 ps at the inputs and 0 ps at the outputs. Timing is OpenSTA on the synthesized netlist without wire parasitics. Recovery and removal checks are left out, because the reset net is unbuffered until placement, so the figures cover data pins only.
 
