@@ -144,7 +144,42 @@ ends at the write ports of the output RAMs.
 In the previous release the worst path of the response router in
 ``make synth`` ran from an output's bank count through its room, the
 allocation and the pop into an input FIFO's count, with 64 ps of setup
-slack before placement at the slow corner.
+slack before placement at the slow corner. ``make synth`` has not been
+run on this version. The allocation logic does not depend on the flit
+width, so it was timed on 16-port routers with a 16-bit flit, synthesized
+and timed by the flow with ``syn/config.mk``, ``syn/imd.sdc`` and
+``syn/timing.tcl`` on a wrapper top that is not part of the project.
+
+.. list-table:: Setup slack before placement at the slow corner, 16-bit flit
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Router
+     - Slack
+     - Worst path
+   * - 1 channel
+     - +654 ps
+     - An input FIFO's read pointer through the head's destination, the
+       allocation and the pop into another input FIFO's count.
+   * - 2 channels, ``Multicast``
+     - -341 ps
+     - A multicast stage's held outputs through the reserved outputs, the
+       stage's offer, the channel pick, the age comparison, the
+       arbiters and the fork into an output's room register.
+
+The multicast path fails the clock. In a ``Multicast`` router the
+allocation stage also holds the 16-input reduction of the held outputs
+before the offers and the fork test after the arbiters, and the fork
+feeds the grants, the pops and the room. Before you lay out the request
+router, this path must be split, for example by deciding the fork from
+registered held outputs one cycle later, which costs multicast
+bandwidth, or by comparing the ages of both channels from registers
+ahead of the channel pick.
+
+The flit is written into the buffer RAM straight from ``in_flit_i``.
+Before placement the minimum input delay of 40 ps is therefore 10 ps
+short of the RAM's hold time of 50 ps, and the hold repair of the layout
+flow must add the delay.
 
 Allocator
 =========
@@ -370,6 +405,14 @@ encoded input number. The flow maps that tree for the 32 write slots of
 one-hot selects to 122,368 cells (14,109 um2), each synthesized alone.
 The crossbar is now the AND-OR. It needs the output speedup of two and
 stays the largest part of the router.
+
+Synthesized alone in the same way, the parts of the new response router
+are the FIFO of destinations of each input (741 cells, 146 flops), the
+output port (3,487 cells, 204 flops, 14 macros) and the crossbar
+(122,368 cells), and each input adds seven buffer macros. With the
+arbiters they add up to 211,328 cells, without the allocation logic, the
+ages and the pointers, against the 588,518 cells of the unit before. The
+unit as a whole has not been synthesized again.
 
 Reset
 =====

@@ -150,7 +150,7 @@ The SDC sets the clock and gives every port other than the clock a maximum delay
 | Unit | Cells | Flops | RAM bits | Worst setup slack | Worst setup path |
 |---|---|---|---|---|---|
 | Request agent (`imd_req_agent`) | 205,311 | 22,279 | 45,056 | +577 ps | `u_coalesce/buf_rem[4]` to `tracker_start_o[41]` |
-| Response router (`imd_router`, 16 ports, 1 channel) | 588,518 | 47,552 | 329,728 | +64 ps | `g_output[15].u_output/bank_used_q[1]` to `g_input[11].g_channel[0].u_fifo.count_o[3]` |
+| Response router (`imd_router`, 16 ports, 1 channel) | not run | | | | |
 | Scope unit (`imd_scope`) | 8,128 | 970 | 0 | +859 ps | `node_id_i[3]` to `u_count/count[12]` |
 | Transaction barriers (`imd_txbar`) | 9,236 | 1,395 | 0 | +738 ps | `done_i[101]` to `wait_start_o[54]` |
 | Bulk engine (`imd_bulk`) | 33,496 | 5,507 | 0 | +449 ps | `stream_copy_q[0]` to `read_o[1673]` |
@@ -158,16 +158,17 @@ The SDC sets the clock and gives every port other than the clock a maximum delay
 | Cluster barrier (`imd_cbar`) | 2,222 | 112 | 0 | +1,147 ps | `node_cfg_i[616]` to `group_q[24]` |
 | Control (`imd_ctrl`) | 20,441 | 4,089 | 0 | +505 ps | `u_errlog/node_extra_q[4]` to `u_errlog/node_ce_count_q[8]` |
 | Target with the atomic unit (`imd_target`) | not finished | | | | |
-| Request router (`imd_router`, 16 ports, 2 channels, multicast) | not finished | | | | |
+| Request router (`imd_router`, 16 ports, 2 channels, multicast) | not run | | | | |
 
-Every figure is from `make synth` (one unit with `make synth-UNIT`). The response router ran with the flattening setting above. The request agent, scope unit, transaction barriers, bulk engine, multicast stage and cluster barrier ran before that setting was added, and the control unit in the previous release, before the error log's extra counts grew from four to six bits. The target was still in ABC mapping when the run was stopped, and the request router was not run again after the output buffers moved into RAM, so both have no figures in this release. In the request agent, the coalescer holds 76,341 cells (12,685 flops, most of them the lane images), the gather stage 43,700, the reassembler 64,869 (its 4 kbit assembly register and lane extraction), and the tracker 8,726. Placement and routing (`make pnr`) have not been run.
+Every figure is from `make synth` (one unit with `make synth-UNIT`). The request agent, scope unit, transaction barriers, bulk engine, multicast stage and cluster barrier ran before that setting was added, and the control unit in the previous release, before the error log's extra counts grew from four to six bits. The target was still in ABC mapping when the run was stopped, so it has no figures in this release. Neither router has been synthesized since its input buffers moved into RAM. Before that, the response router mapped to 588,518 cells and 47,552 flops with +64 ps of slack, and the router's own document gives that breakdown and the slack of the new allocation logic, timed on 16-port routers with a narrow flit. In the request agent, the coalescer holds 76,341 cells (12,685 flops, most of them the lane images), the gather stage 43,700, the reassembler 64,869 (its 4 kbit assembly register and lane extraction), and the tracker 8,726. Placement and routing (`make pnr`) have not been run.
 
 ## Known issues
 
 Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
 - A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
-- `make synth` has no figures for the target and the request router, and the figures it has were not all taken with the same settings (see above). The response router's worst path has +64 ps before placement, which wires will likely take. `make pnr` has not been run.
+- `make synth` has no figures for the target and the two routers, and the figures it has were not all taken with the same settings (see above). `make pnr` has not been run.
+- The request router misses 1.875 ns. Timed with a 16-bit flit, its allocation path through a multicast stage's held outputs, the arbiters and the fork has -341 ps of setup slack before placement, and it must be split before layout. The response router (one channel, no multicast) has +654 ps on the same kind of run.
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
 - CI (`make ci`) aims at 30 minutes and takes longer. The last full run on this machine, shared with other builds, spent 54 minutes in its test and coverage stage before the mutants, because the 16-SM tests simulate at about 340 cycles per CPU second and the test stage runs half as many jobs as there are cores.
 - `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). No top-level test writes the watchdog limits, copies a poisoned source word, or sends a release while a release of another scope waits.
