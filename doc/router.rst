@@ -167,7 +167,11 @@ and timed by the flow with ``syn/config.mk``, ``syn/imd.sdc`` and
        stage's offer, the channel pick, the age comparison, the
        arbiters and the fork into an output's room register.
 
-The multicast path fails the clock. In a ``Multicast`` router the
+The request router of the previous release, timed the same way, had
+-610 ps of slack, on the path from an output's bank count through its
+room, the allocation and the fork into a bulk FIFO's count. The room
+registers took 268 ps off that path, but the multicast path still fails
+the clock. In a ``Multicast`` router the
 allocation stage also holds the 16-input reduction of the held outputs
 before the offers and the fork test after the arbiters, and the fork
 feeds the grants, the pops and the room. Before you lay out the request
