@@ -1748,11 +1748,11 @@ that one has forked, so two multicasts from different sources never wait
 on each other. Bulk flits from one source to one destination arrive in the
 order they were sent, multicast or not.
 
-Each target retires the bulk flits it receives in arrival order, and a
-flit retires only when it has written all its words, merges included.
-When the last flit of a copy retires, the target sends one bulk
-acknowledgment for that source and copy, so every flit of the copy from
-that source has written all its words by then. The acknowledgment
+Each target serves the bulk flits it receives in arrival order. After
+the last flit of a copy, the target sends one bulk acknowledgment for
+that source and copy, once every flit of the copy from that source has
+written all its words, merges included, and every barrier update that
+counts their bytes has been performed. The acknowledgment
 carries ``StOk`` or the first failing status of any flit of the copy at
 that target (``StExited`` or ``StRange``). The copy
 completes with one beat (``op`` ``OpBulk``, ``last`` set, and

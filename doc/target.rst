@@ -31,7 +31,8 @@ The target is split into these modules.
        read decoding, scrub queue, error report and response output
    * - ``imd_target_flit``
      - Head of one flit queue: checks, word sorting, bank requests,
-       atomic-pipeline operations and retirement. Used for the ordered
+       atomic-pipeline operations and retirement, and on the bulk queue
+       the register of the waiting barrier update. Used for the ordered
        queue, the bulk queue and own-rank flits
    * - ``imd_target_warp``
      - Head of the local queue for local-port warps: lane checks, read
@@ -50,6 +51,7 @@ The target is split into these modules.
        completion beats
    * - ``imd_target_bulk``
      - Error state per source and copy, and the bulk acknowledgments
+       with the write-backs each one waits for
    * - ``imd_atomic``
      - The four-stage read-modify-write pipeline
    * - ``imd_target_pkg``
@@ -158,9 +160,7 @@ arrived.
 An ordered or own-rank flit that updates a barrier holds its response
 slot until the update has written back. An update releases every held
 slot from the oldest up to the one of the flit that sent it, because the
-flits it combined are exactly those. A bulk flit that sends an update
-retires only after it has written back, so a copy's acknowledgment always
-follows its last count.
+flits it combined are exactly those.
 
 A wait (``wait_i``) enters the local queue. Its head checks the offset
 (``StRange`` past ``SMEM_KIB``, then ``StAlign``) and otherwise sends one
@@ -185,6 +185,72 @@ with ``ErrUncorrected``, every warp parked on the barrier completes with
 ``StPoison``, the acknowledgment of the flit that sent the update carries
 the ``poison`` bits of the barrier's words, and a wait that reads the word
 completes with ``StPoison``.
+
+Bulk updates
+------------
+
+The bulk head does not wait for its update. The flit that closes a run
+retires in the cycle in which its last word is granted and hands the
+run's byte count to a one-entry update register, and the next flit moves
+up in the same cycle. The register offers its update to the atomic
+pipeline ahead of every later merge or update of the bulk head, so the
+operations of the bulk queue still enter the pipeline in arrival order.
+A bulk word on the register's word pair is held until the update has
+entered, and after that by the same-address hold.
+
+The register keeps the update off the banks that the data is using. It
+offers the update only in a cycle in which the head asks for neither of
+the barrier's two banks and the bulk head was granted neither of them in
+the cycle before. Flits of a packet come one per cycle, so the banks of
+the last cycle are wanted again four cycles later, which is when the
+update writes back. With 16 banks the data meets every slot at the
+update's read or at its write-back, so once the update has waited two
+cycles only its read is kept clear of the head. The update is offered at
+once when the head cannot go on without it: its remaining words are all held by it, it has merges
+waiting behind it, or it has finished its data and needs the register
+for its own update. At 32 banks a stream of 128-byte packets whose
+barrier shares banks with its data therefore loses no cycle to its
+updates, and a copy ends only the last update's trip through the
+pipeline later than it would uncounted.
+
+A copy's acknowledgment still follows its last count. When the last
+flit of a copy retires, the bulk head reports how many of its operations
+have yet to write back, the one in the register included, and the
+acknowledgment waits in its queue until that many bulk operations have
+written back. The pipeline keeps its order, so these are the operations
+of this flit and of every flit before it. A release at the source
+therefore covers every byte the copy counted, and the barrier holds them
+when the source learns that the copy is done.
+
+A flit that fails at the target (``StExited`` or ``StRange``) writes
+nothing, sends no update and never joins a run, so the run ahead of it
+sends its own update, and the acknowledgment carries the failure. An
+update that finds the barrier uncorrectable writes nothing, is reported,
+and wakes every warp parked on the barrier with ``StPoison``. A bulk
+acknowledgment carries no poison, so it leaves after that write-back
+with the copy's status.
+
+When the pipeline does not take the update, because a scrub or another
+queue has the operation slot or a write-back holds one of its banks, the
+update waits in the register and the bulk head goes on writing data. The
+head stops only when it closes its next run while the register is still
+full, so at most one run of the bulk queue waits for its count.
+
+Updates from the other queues, from other copies and from waits meet the
+bulk update only in the atomic pipeline, where the operations on one
+barrier are serialized with forwarding. A waiting bulk update has the
+same effect as a bulk flit that arrives a few cycles later, which the
+bulk channel allows, because a copy is ordered with other requests only
+through its barrier. The counts reach the same pending bytes in any
+order, and a phase flips only when bytes and arrivals are both zero, so
+a wait wakes at the write-back of the update that brings in the last
+counted byte, when every byte counted is in the banks. Later flits for
+the same barrier, from the same copy or another, combine behind the
+waiting update as usual.
+
+The target is not idle while an update waits in the register or an
+acknowledgment waits for its write-backs, so a block exit waits for
+both. Reset clears the register and the acknowledgment queue.
 
 Bank arbitration
 ================
@@ -371,12 +437,15 @@ arrival order. The response output takes the ordered slots, the own-rank
 slots and the bulk acknowledgments in turn, and a flit it offers stays
 unchanged until ``rsp_ready_i`` takes it.
 
-The bulk queue retires its flits in arrival order, and a bulk flit
-retires only when every word it writes is in the banks, merges included.
-When the last flit of a copy retires, one ``RspBulkAck`` for that source
-and copy is queued, so every earlier bulk flit from that source has
-written all its words by then. The target keeps the first failing status
-of every source and copy, sends it in the acknowledgment and clears it.
+The bulk queue retires its flits in arrival order. A bulk flit retires
+when its plain words are written and its merges and barrier update have
+entered the atomic pipeline or the update register. When the last flit
+of a copy retires, one ``RspBulkAck`` for that source and copy is queued,
+and it leaves only after the bulk operations ahead of it have written
+back (see `Bulk updates`_). Every bulk flit from that source has then
+written all its words, merges included, and its bytes are counted in its
+barrier. The target keeps the first failing status of every source and
+copy, sends it in the acknowledgment and clears it.
 
 The local port answers every warp once, in order, with per-lane data,
 ``poison`` and ``range_err``. A lane past ``SMEM_KIB`` is not accessed and
@@ -512,6 +581,14 @@ results with the host's floating-point arithmetic through DPI-C.
        reported, and wakes both parked warps with ``StPoison``. A later
        wait completes with ``StPoison``. Without ``ECC`` the barrier
        completes normally
+   * - ``txbar_bulk_rate``
+     - Sixteen packets with and without a barrier on the banks of each
+       packet's first flit. At 32 banks the counted copy runs at 90% or
+       more of the uncounted one, with at least one update per packet and
+       at most one per flit, and at its acknowledgment every data word and the barrier are in
+       the banks. Then the same copy beside ordered stores counted into
+       the barrier and ordered atomics, with every counted word in the
+       banks when the wait wakes, and a copy onto a poisoned barrier
    * - ``local_write_done``
      - One completion pulse per local write under response backpressure,
        with merged lanes and lanes out of range
@@ -567,6 +644,12 @@ remote flit, with local warps reading every bank in every cycle.
      - 32 waves
      - 36 cycles
      - 36 cycles
+   * - 64 bulk flits counted into a barrier on the banks of each
+       packet's first flit, first flit to acknowledgment, against the
+       same flits uncounted (68 cycles)
+     - 90 %
+     - 72 cycles (94.4 %)
+     - 86 cycles (79.1 %)
 
 Known limitations
 =================
@@ -578,6 +661,11 @@ Known limitations
   corrects and reports it again.
 * The local queue serves one entry at a time, so a warp whose lanes lost
   banks to remote traffic leaves the other banks idle in its next wave.
+* With 16 banks a 128-byte packet writes each bank twice, so the
+  barrier's two banks take two data writes, the update's read and its
+  write-back in every four cycles. Any slot for the update meets the data
+  once, and a counted bulk stream runs at about 80 % of the uncounted
+  one.
 * Timing at 533 MHz has not been checked by synthesis. The likely long
   paths are the warp head's per-bank lane selection into the grant chain
   and the bank address multiplexers, the correct stage of the atomic

@@ -122,6 +122,7 @@ module imd_target
   logic         [          RspSources-1:0]                             flit_op_valid;
   aop_t         [          RspSources-1:0]                             flit_op;
   logic         [          RspSources-1:0]                             flit_op_done;
+  logic         [          RspSources-1:0][PendingOpsW-1:0]            flit_pending_ops;
   logic         [          RspSources-1:0]                             flit_read_valid;
   logic         [          RspSources-1:0][  FlitWords-1:0]            flit_read_words;
   logic         [          RspSources-1:0][     GroupW-1:0]            flit_group;
@@ -310,6 +311,7 @@ module imd_target
         .op_o(flit_op[source]),
         .op_grant_i(op_grant[source]),
         .op_done_i(flit_op_done[source]),
+        .pending_ops_o(flit_pending_ops[source]),
         .correct_stage_i(correct_stage),
         .execute_stage_i(execute_stage),
         .read_valid_o(flit_read_valid[source]),
@@ -340,6 +342,8 @@ module imd_target
           .reserve_i(flit_slot_alloc[source]),
           .retire_i(flit_retire[source]),
           .retire_info_i(flit_bulk[source]),
+          .retire_ops_i(flit_pending_ops[source]),
+          .op_done_i(flit_op_done[source]),
           .rsp_valid_o(source_rsp_valid[source]),
           .rsp_pop_i(source_rsp_pop[source]),
           .rsp_flit_o(source_rsp_flit[source]),
@@ -728,7 +732,8 @@ module imd_target
                                   flit_read_words[BulkQueue], flit_group[BulkQueue],
                                   flit_slot[BulkQueue], flit_bulk[OrderedQueue],
                                   flit_bulk[OwnQueue], flit_source[BulkQueue],
-                                  flit_source[OwnQueue], node_cfg_i.rank, node_cfg_i.size,
+                                  flit_source[OwnQueue], flit_pending_ops[OrderedQueue],
+                                  flit_pending_ops[OwnQueue], node_cfg_i.rank, node_cfg_i.size,
                                   node_cfg_i.warps, node_cfg_i.rank_map, chosen_event.second};
 
   assign idle_o = init_done && ingress_empty

@@ -6,23 +6,27 @@ module imd_target_bulk
 #(
     parameter type rsp_flit_t = imd_pkg::rsp_flit_t
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic         [SmW-1:0] node_id_i,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic         [        SmW-1:0] node_id_i,
     // Space for the acknowledgment of a copy's last flit, reserved when it is loaded
-    output logic                   ready_o,
-    input  logic                   reserve_i,
+    output logic                           ready_o,
+    input  logic                           reserve_i,
     // Bulk flits leaving the bulk head, in arrival order
-    input  logic                   retire_i,
-    input  bulk_retire_t           retire_info_i,
+    input  logic                           retire_i,
+    input  bulk_retire_t                   retire_info_i,
+    // Bulk-head operations still to write back after the retiring flit, and their write-backs
+    input  logic         [PendingOpsW-1:0] retire_ops_i,
+    input  logic                           op_done_i,
     // Acknowledgments out
-    output logic                   rsp_valid_o,
-    input  logic                   rsp_pop_i,
-    output rsp_flit_t              rsp_flit_o,
-    output logic                   empty_o
+    output logic                           rsp_valid_o,
+    input  logic                           rsp_pop_i,
+    output rsp_flit_t                      rsp_flit_o,
+    output logic                           empty_o
 );
 
   localparam int unsigned CountW = $clog2(AckDepth + 1);
+  localparam int unsigned IndexW = (AckDepth > 1) ? $clog2(AckDepth) : 1;
 
   typedef struct packed {
     logic [SmW-1:0]   dest;
@@ -32,16 +36,22 @@ module imd_target_bulk
   } ack_t;
 
   // First failure of every copy in progress, per source and copy id
-  status_e [MaxSms-1:0][Copies-1:0] copy_status;
-  status_e                          held_status;
-  status_e                          ack_status;
-  logic    [CountW-1:0]             used;
-  logic                             push;
-  ack_t                             push_entry;
-  logic                             push_ready;
-  ack_t                             ack;
-  logic                             ack_valid;
-  logic    [CountW-1:0]             ack_count;
+  status_e [  MaxSms-1:0][     Copies-1:0] copy_status;
+  status_e                                 held_status;
+  status_e                                 ack_status;
+  logic    [  CountW-1:0]                  used;
+  logic                                    push;
+  ack_t                                    push_entry;
+  logic                                    pop;
+
+  // Acknowledgments held for their write-backs
+  ack_t    [AckDepth-1:0]                  ack_entry;
+  logic    [AckDepth-1:0]                  ack_held;
+  logic    [AckDepth-1:0][PendingOpsW-1:0] ack_wait;
+  logic    [  IndexW-1:0]                  push_index;
+  logic    [  IndexW-1:0]                  pop_index;
+  ack_t                                    ack;
+  logic                                    ack_valid;
 
   assign held_status = copy_status[retire_info_i.source][retire_info_i.copy];
   assign ack_status = (held_status != StOk) ? held_status : retire_info_i.status;
@@ -74,21 +84,43 @@ module imd_target_bulk
     push_entry.status = ack_status;
   end
 
-  imd_fifo #(
-      .entry_t(ack_t),
-      .Depth  (AckDepth)
-  ) u_acks (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid_i(push),
-      .push_ready_o(push_ready),
-      .push_data_i(push_entry),
-      .pop_valid_o(ack_valid),
-      .pop_ready_i(rsp_pop_i),
-      .pop_data_o(ack),
-      .count_o(ack_count)
-  );
+  function automatic logic [IndexW-1:0] next_index(logic [IndexW-1:0] index);
+    return (int'(index) == AckDepth - 1) ? '0 : index + 1'b1;
+  endfunction
 
+  assign pop = rsp_pop_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_held   <= '0;
+      push_index <= '0;
+      pop_index  <= '0;
+    end else begin
+      if (push) begin
+        ack_held[push_index] <= 1'b1;
+        push_index           <= next_index(push_index);
+      end
+      if (pop) begin
+        ack_held[pop_index] <= 1'b0;
+        pop_index           <= next_index(pop_index);
+      end
+    end
+  end
+
+  // Count down the write-backs each acknowledgment still waits for
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < AckDepth; entry++) begin
+      if (push && int'(push_index) == entry) begin
+        ack_entry[entry] <= push_entry;
+        ack_wait[entry]  <= retire_ops_i;
+      end else if (op_done_i && ack_wait[entry] != '0) begin
+        ack_wait[entry] <= ack_wait[entry] - 1'b1;
+      end
+    end
+  end
+
+  assign ack = ack_entry[pop_index];
+  assign ack_valid = ack_held[pop_index] && ack_wait[pop_index] == '0;
   assign rsp_valid_o = ack_valid;
   assign empty_o = (used == '0);
 
@@ -106,9 +138,11 @@ module imd_target_bulk
   reserve_with_space_a :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_i |-> ready_o);
   push_reserved_a :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !ack_held[push_index]);
+  pop_only_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> ack_valid);
   acks_within_reservations_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ack_count <= used);
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(ack_held) <= int'(used));
 `endif
 
 endmodule

@@ -174,6 +174,8 @@ module imd_target_tb;
   bit            rsp_was_stalled;
   int            peek_words         [          $];
   int            peek_checks;
+  int            wake_peek_words    [          $];
+  int            wake_peek_checks;
   status_e       wake_expect        [int];
   bit [Warps-1:0] wake_groups       [          $];
   int            wake_beats;
@@ -357,6 +359,10 @@ module imd_target_tb;
       #0.1;
       if (done_valid && done_ready && rst_n) begin
         check_wake(done_beat);
+        if (wake_peek_words.size() != 0) begin
+          check_words_now(wake_peek_words, "the wake leaves");
+          wake_peek_checks++;
+        end
       end
       if (local_write_done && rst_n) begin
         local_write_pulses++;
@@ -621,21 +627,21 @@ module imd_target_tb;
 
   // Every word of a finished copy must already be in its bank when the acknowledgment leaves
   task automatic check_banks_now();
-    foreach (peek_words[index]) begin
+    check_words_now(peek_words, "the acknowledgment leaves");
+    peek_checks++;
+  endtask
+
+  task automatic check_words_now(int words[$], string when);
+    foreach (words[index]) begin
       int word;
-      word = peek_words[index];
+      word = words[index];
       peek_row = word / Banks;
       #0.01;
       if (peek_data[word%Banks] != memory[word]) begin
-        fail($sformatf(
-             "word %0d holds %h when the acknowledgment leaves, expected %h",
-             word,
-             peek_data[word%Banks],
-             memory[word]
-             ));
+        fail($sformatf("word %0d holds %h when %s, expected %h", word, peek_data[word%Banks], when,
+                       memory[word]));
       end
     end
-    peek_checks++;
   endtask
 
   // ---------------------------------------------------------------------------------------------

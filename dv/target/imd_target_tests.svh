@@ -1976,6 +1976,153 @@ task automatic test_txbar_poison();
   end_test();
 endtask
 
+// Bulk data counted into a barrier on its own banks, against the same data uncounted
+localparam int RateBase = 1700;
+localparam int RatePackets = 16;
+localparam int RateBarrier = ((RateBase - 4 - TxbarBase) * FlitBytes) / 8;
+
+// Queue one copy of whole 128-byte packets from one source, counted or not
+task automatic rate_copy(int source, int copy, int first_sector, int packets, int barrier);
+  bit epoch;
+  epoch = 1'($urandom_range(1));
+  for (int flit = 0; flit < 4 * packets; flit++) begin
+    req_flit_t bulk_flit;
+    bulk_flit = new_flit(ReqBulk, source, first_sector + flit, 0);
+    bulk_flit.epoch = epoch;
+    bulk_flit.copy = CopyW'(copy);
+    bulk_flit.copy_last = (flit == 4 * packets - 1);
+    bulk_flit.byte_en = '1;
+    bulk_flit.data = random_data();
+    bulk_flit.txbar_en = (barrier >= 0);
+    bulk_flit.txbar = BarrierW'(barrier_offset(barrier < 0 ? 0 : barrier) / 8);
+    void'(model_flit(bulk_flit));
+    bulk_q.push_back(bulk_flit);
+  end
+  ack_expect[ack_key(source, copy)] = StOk;
+  ack_epoch[ack_key(source, copy)]  = epoch;
+endtask
+
+// Cycles from the first flit offered to the copy's acknowledgment
+task automatic timed_rate_copy(int source, int copy, int barrier, output int cycles);
+  int key;
+  int start;
+  int seen;
+  key = ack_key(source, copy);
+  seen = acks_received.exists(key) ? acks_received[key] : 0;
+  peek_words.delete();
+  for (int word = 0; word < 4 * RatePackets * FlitWords; word++) begin
+    peek_words.push_back(RateBase * FlitWords + word);
+  end
+  if (barrier >= 0) begin
+    peek_words.push_back(barrier_offset(barrier) / 4);
+    peek_words.push_back(barrier_offset(barrier) / 4 + 1);
+  end
+  @(negedge clk);
+  rate_copy(source, copy, RateBase, RatePackets, barrier);
+  start = cycle;
+  while ((acks_received.exists(key) ? acks_received[key] : 0) == seen
+         && cycle - start < 20000) begin
+    @(negedge clk);
+  end
+  cycles = cycle - start;
+  drain();
+  peek_words.delete();
+endtask
+
+task automatic test_txbar_bulk_rate();
+  int   source;
+  int   plain_cycles;
+  int   counted_cycles;
+  int   updates;
+  int   checks;
+  int   barrier_word;
+  real  ratio;
+  begin_test("txbar_bulk_rate");
+  reset_target();
+  wait_sweep();
+  start_traffic();
+  source = remote_source();
+  barrier_word = barrier_offset(RateBarrier) / 4;
+  if (barrier_word % Banks != 0) begin
+    fail("the barrier does not share banks with the first flit of each packet");
+  end
+
+  $display("  %0d packets without and with a barrier on their banks", RatePackets);
+  checks = peek_checks;
+  timed_rate_copy(source, 1, -1, plain_cycles);
+  init_barrier(RateBarrier, 1'b0, 1, 1, 0);
+  barrier_flit(StreamOrdered, ReqTxbarExpect, RateBarrier, 4 * RatePackets * FlitBytes);
+  barrier_wait_cmd(barrier_offset(RateBarrier), 1'b0, 30);
+  drain();
+  clear_probes();
+  timed_rate_copy(source, 2, RateBarrier, counted_cycles);
+  updates = barrier_updates();
+  ratio = real'(plain_cycles) / real'(counted_cycles);
+  $display("MEASURE target_bulk_txbar_rate %s: %0d cycles uncounted, %0d counted (%0.1f %%)",
+           config_name, plain_cycles, counted_cycles, 100.0 * ratio);
+  $display("  %0d barrier updates for %0d packets", updates, RatePackets);
+  if (peek_checks != checks + 2) begin
+    fail($sformatf("%0d acknowledgments checked against the banks, expected 2",
+                   peek_checks - checks));
+  end
+  if (updates < RatePackets || updates > 4 * RatePackets) begin
+    fail($sformatf("%0d barrier updates for %0d packets", updates, RatePackets));
+  end
+  if (Banks == 32 && ratio < 0.9) begin
+    fail("a counted copy ran below 90 % of the uncounted rate");
+  end
+  if (wait_busy != '0) begin
+    fail("the wait on the barrier is still parked");
+  end
+  check_barrier_words(RateBarrier);
+
+  $display("  stores to the barrier and atomics beside a counted copy, woken on the last count");
+  init_barrier(RateBarrier, 1'b0, 1, 1, 0);
+  barrier_wait_cmd(barrier_offset(RateBarrier), 1'b0, 31);
+  barrier_flit(StreamOrdered, ReqTxbarExpect, RateBarrier, 4 * RatePackets * FlitBytes + 8 * 32);
+  drain();
+  for (int word = 0; word < 4 * RatePackets * FlitWords; word++) begin
+    wake_peek_words.push_back(RateBase * FlitWords + word);
+  end
+  checks = wake_peek_checks;
+  rate_copy(source, 3, RateBase, RatePackets, RateBarrier);
+  for (int flit = 0; flit < 8; flit++) begin
+    int tag;
+    barrier_flit(StreamOrdered, ReqStore, RateBarrier, 0, RateBase - 64 + flit, '1);
+    atomic(StreamOrdered, remote_source(), OrderedBase + flit, AmoAdd, 1'b0, 8'hff,
+           random_data(), 1'b0, tag);
+    for (int word = 0; word < FlitWords; word++) begin
+      wake_peek_words.push_back((RateBase - 64 + flit) * FlitWords + word);
+    end
+  end
+  drain();
+  wake_peek_words.delete();
+  if (wake_peek_checks != checks + 1) begin
+    fail("the wake was not checked against the banks");
+  end
+  check_barrier_words(RateBarrier);
+  local_check_words(RateBase * FlitWords, 4 * RatePackets * FlitWords);
+  drain();
+
+  if (Cfg.ecc) begin
+    $display("  a counted copy onto a poisoned barrier");
+    init_barrier(RateBarrier, 1'b0, 1, 1, 0);
+    barrier_wait_cmd(barrier_offset(RateBarrier), 1'b0, 32);
+    drain();
+    inject_on_word(barrier_word + 1, 1'b1, {1'b0, 15'd1, 16'd1});
+    err_log.delete();
+    rate_copy(source, 4, RateBase, 1, RateBarrier);
+    drain();
+    if (count_errors(ErrUncorrected, barrier_offset(RateBarrier) + 4) < 1) begin
+      fail("the poisoned barrier was not reported");
+    end
+    if (wait_busy != '0) begin
+      fail("the wait on the poisoned barrier is still parked");
+    end
+  end
+  end_test();
+endtask
+
 // Every local write completes once, including writes that merge and writes out of range
 task automatic test_local_write_done();
   begin_test("local_write_done");
@@ -2054,5 +2201,6 @@ endtask
 `IMD_TARGET_TEST(28, test_txbar_poison)
 `IMD_TARGET_TEST(29, test_local_write_done)
 `IMD_TARGET_TEST(30, test_reset_mid_traffic)
+`IMD_TARGET_TEST(31, test_txbar_bulk_rate)
 
-localparam int TargetTests = 31;
+localparam int TargetTests = 32;
