@@ -170,10 +170,13 @@ and shows the failure with it turned off.
        which slows data flits on those banks to about 57% of link rate.
      - Medium
      - The barrier engine combines consecutive byte counts for one
-       barrier into one update, at least one per 128-byte packet.
+       barrier into one update, at least one per 128-byte packet. The
+       bulk head hands the update to a register and goes on, and the
+       copy's acknowledgment waits for the update's write-back.
      - ``copy_bandwidth`` measures a copy counted into a barrier on the
-       data's banks at 15.6 B/cycle, about half of link rate, so this row is
-       not yet met and is a known issue
+       data's banks at 99% of the uncounted copy at 4 SMs, and
+       ``txbar_bulk_rate`` checks 90% at the target alone. With 16 banks
+       the copy reaches 80%, which is a known issue
    * - 15
      - An FP32 add needs about 3.4 ns of logic. The execute stage gives
        about 1.7 ns, and execute with write-back about 2.9 ns.

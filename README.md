@@ -125,17 +125,19 @@ Figures from the runs named in the last column. The top-level figures are measur
 | `cbar` with 16 SMs arriving together, last arrive to release beat, 1 warp per block | 20 cycles | 18 cycles | `make test-top` (`cbar_latency`) |
 | Same, 16 warps per block, all released by one beat | 20 cycles | 13 cycles | `make test-top` (`cbar_latency`) |
 | Cluster barrier alone, last arrival to release of every member, 16 SMs | part of the 12-cycle budget | 2 cycles | `make test-cbar` |
-| Unicast copy of 16 KiB to an idle SM | none stated | 30.6 B/cycle | `make test-top` (`copy_bandwidth`) |
-| Same, counted into a barrier on the data's banks | none stated | 15.6 B/cycle | `make test-top` (`copy_bandwidth`) |
+| Unicast copy of 16 KiB to an idle SM, at 4 SMs | none stated | 30.6 B/cycle | `make test-top` (`copy_bandwidth`) |
+| Same, counted into a barrier on the data's banks, at 4 SMs | 90% of the copy without a barrier | 30.3 B/cycle (99%) | `make test-top` (`copy_bandwidth`) |
+| Unicast copy without and with the barrier, at 7 SMs with 16 banks | 90% | 30.5 and 24.6 B/cycle (80%) | `make test-top` (`copy_bandwidth`) |
 | Multicast copy of 64 KiB to 15 SMs, at 16 SMs | none stated | 31.4 B/cycle to each | `make test-top` (`copy_bandwidth`) |
 | Multicast copy of 64 KiB to 3 SMs, at 4 SMs | none stated | 31.6 B/cycle to each | `make test-top` (`copy_bandwidth`) |
+| Target alone, 64 bulk flits counted into a barrier on their banks, against the same flits uncounted | 90% | 94.4% at 32 banks, 79.1% at 16 banks | `make test-target` (`txbar_bulk_rate`) |
 | Router alone, 16 ports, 2 channels, uniform destinations in four-flit bursts | 0.75 flit per cycle per input | 0.793 | `make test-router` |
 | Router alone, 16 ports, permutation | 0.90 | 1.000 | `make test-router` |
 | RTL lines and branches hit by the 4-SM top-level tests, and test-plan cover points | 90%, 90% and every point | 99.3%, 97.2%, 87 of 87 | `make coverage` |
 | Message protocol model, 3 SMs and 2 addresses | no error | 569,179 states, no error | `make model` |
 | Atomic pipeline model | no error | 1,115,287 states, no error | `make model` |
 
-The remote-share figure of the target alone and the models were not run again for this release. The ASAP7 figures are in the next section.
+The remote-share figure of the target alone and the models were not run again for this release. The copies at 16 SMs were not run again after the bulk head stopped waiting for its barrier updates, so the 16-SM copy figures are from before that change, and no 16-SM figure exists for a copy counted into a barrier. No test measures a multicast copy counted into a barrier. The ASAP7 figures are in the next section.
 
 ## Synthesis with `make synth`
 
@@ -166,7 +168,7 @@ Every figure is from `make synth` (one unit with `make synth-UNIT`). The respons
 
 Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
-- A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
+- With 16 banks a bulk copy counted into a barrier whose word shares banks with the copy's data runs at 80% of the same copy without a barrier (24.6 against 30.5 B/cycle at 7 SMs, `copy_bandwidth`, `make test-top`), short of 90%. A 128-byte packet writes each bank twice at 16 banks, so the barrier's banks have no free cycle for the update's read and write-back. The 4-SM build, with 32 banks, reaches 99%.
 - `make synth` has no figures for the target and the request router, and the figures it has were not all taken with the same settings (see above). The response router's worst path has +64 ps before placement, which wires will likely take. `make pnr` has not been run.
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
 - CI (`make ci`) aims at 30 minutes and takes longer. The last full run on this machine, shared with other builds, spent 54 minutes in its test and coverage stage before the mutants, because the 16-SM tests simulate at about 340 cycles per CPU second and the test stage runs half as many jobs as there are cores.
