@@ -127,7 +127,7 @@ Figures from the runs named in the last column. The top-level figures are measur
 | Cluster barrier alone, last arrival to release of every member, 16 SMs | part of the 12-cycle budget | 2 cycles | `make test-cbar` |
 | Unicast copy of 16 KiB to an idle SM, at 4 SMs | none stated | 30.6 B/cycle | `make test-top` (`copy_bandwidth`) |
 | Same, counted into a barrier on the data's banks, at 4 SMs | 90% of the copy without a barrier | 30.3 B/cycle (99%) | `make test-top` (`copy_bandwidth`) |
-| Unicast copy without and with the barrier, at 8 SMs without multicast, FP atomics and ECC | 90% | 30.6 and 30.3 B/cycle (99%) | `make test-top` (`copy_bandwidth`) |
+| Unicast copy without and with the barrier, at 2 SMs, and at 8 SMs without multicast, FP atomics and ECC | 90% | 30.6 and 30.3 B/cycle (99%) in both | `make test-top` (`copy_bandwidth`) |
 | Unicast copy without and with the barrier, at 7 SMs with 16 banks | 90% | 30.5 and 24.6 B/cycle (80%) | `make test-top` (`copy_bandwidth`) |
 | Multicast copy of 64 KiB to 15 SMs, at 16 SMs | none stated | 31.4 B/cycle to each | `make test-top` (`copy_bandwidth`) |
 | Multicast copy of 64 KiB to 3 SMs, at 4 SMs | none stated | 31.6 B/cycle to each | `make test-top` (`copy_bandwidth`) |
@@ -169,7 +169,7 @@ Every figure is from `make synth` (one unit with `make synth-UNIT`). The respons
 
 Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
-- With 16 banks a bulk copy counted into a barrier whose word shares banks with the copy's data runs at 80% of the same copy without a barrier (24.6 against 30.5 B/cycle at 7 SMs, `copy_bandwidth`, `make test-top`), short of 90%. A 128-byte packet writes each bank twice at 16 banks, so the barrier's banks have no free cycle for the update's read and write-back. The 4- and 8-SM builds, with 32 banks, reach 99%.
+- With 16 banks a bulk copy counted into a barrier whose word shares banks with the copy's data runs at 80% of the same copy without a barrier (24.6 against 30.5 B/cycle at 7 SMs, `copy_bandwidth`, `make test-top`), short of 90%. A 128-byte packet writes each bank twice at 16 banks, so the barrier's banks have no free cycle for the update's read and write-back. The 2-, 4- and 8-SM builds, with 32 banks, reach 99%.
 - `make synth` has no figures for the target and the request router, and the figures it has were not all taken with the same settings (see above). The response router's worst path has +64 ps before placement, which wires will likely take. `make pnr` has not been run.
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
 - CI (`make ci`) aims at 30 minutes and takes longer. The last full run on this machine, shared with other builds, spent 54 minutes in its test and coverage stage before the mutants, because the 16-SM tests simulate at about 340 cycles per CPU second and the test stage runs half as many jobs as there are cores.
