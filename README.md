@@ -140,17 +140,20 @@ Figures from the runs named in the last column. The top-level figures are measur
 | `cbar` with 16 SMs arriving together, last arrive to release beat, 1 warp per block | 20 cycles | 18 cycles | `make test-top` (`cbar_latency`) |
 | Same, 16 warps per block, all released by one beat | 20 cycles | 13 cycles | `make test-top` (`cbar_latency`) |
 | Cluster barrier alone, last arrival to release of every member, 16 SMs | part of the 12-cycle budget | 2 cycles | `make test-cbar` |
-| Unicast copy of 16 KiB to an idle SM | none stated | 30.6 B/cycle | `make test-top` (`copy_bandwidth`) |
-| Same, counted into a barrier on the data's banks | 90% of the uncounted copy | 15.6 B/cycle (51.1%), fails | `make test-top` (`copy_bandwidth`) |
+| Unicast copy of 16 KiB to an idle SM, at 4 SMs | none stated | 30.6 B/cycle | `make test-top` (`copy_bandwidth`) |
+| Same, counted into a barrier on the data's banks, at 4 SMs | 90% of the copy without a barrier | 30.3 B/cycle (99%) | `make test-top` (`copy_bandwidth`) |
+| Unicast copy without and with the barrier, at 2 SMs, and at 8 SMs without multicast, FP atomics and ECC | 90% | 30.6 and 30.3 B/cycle (99%) in both | `make test-top` (`copy_bandwidth`) |
+| Unicast copy without and with the barrier, at 7 SMs with 16 banks | 90% | 30.5 and 24.6 B/cycle (80%) | `make test-top` (`copy_bandwidth`) |
 | Multicast copy of 64 KiB to 15 SMs, at 16 SMs | none stated | 31.4 B/cycle to each | `make test-top` (`copy_bandwidth`) |
 | Multicast copy of 64 KiB to 3 SMs, at 4 SMs | none stated | 31.6 B/cycle to each | `make test-top` (`copy_bandwidth`) |
+| Target alone, 64 bulk flits counted into a barrier on their banks, against the same flits uncounted | 90% | 94.4% at 32 banks, 79.1% at 16 banks | `make test-target` (`txbar_bulk_rate`) |
 | Router alone, 16 ports, 2 channels, uniform destinations in four-flit bursts | 0.75 flit per cycle per input | 0.793 | `make test-router` |
 | Router alone, 16 ports, permutation | 0.90 | 1.000 | `make test-router` |
 | RTL lines and branches hit by the 4-SM top-level tests, and test-plan cover points | 90%, 90% and every point | 99.3%, 97.2%, 87 of 87 | `make coverage` |
 | Message protocol model, 3 SMs and 2 addresses | no error | 569,179 states, no error | `make model` |
 | Atomic pipeline model | no error | 1,115,287 states, no error | `make model` |
 
-The remote-share figure of the target alone and the models were not run again for this release. The ASAP7 figures are in the next section.
+The remote-share figure of the target alone and the models were not run again for this release. The copies at 16 SMs were not run again after the bulk head stopped waiting for its barrier updates, so the 16-SM copy figures are from before that change, and no 16-SM figure exists for a copy counted into a barrier. No test measures a multicast copy counted into a barrier. The ASAP7 figures are in the next section.
 
 ## Synthesis with `make synth`
 
@@ -181,10 +184,10 @@ Every figure is from `make synth` (one unit with `make synth-UNIT`). The request
 
 Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
+- With 16 banks a bulk copy counted into a barrier whose word shares banks with the copy's data runs at 80% of the same copy without a barrier (24.6 against 30.5 B/cycle at 7 SMs, `copy_bandwidth`, `make test-top`), short of 90%. A 128-byte packet writes each bank twice at 16 banks, so the barrier's banks have no free cycle for the update's read and write-back. The 2-, 4- and 8-SM builds, with 32 banks, reach 99%.
 - `make synth` has no figures for the target and the two routers, and the figures it has were not all taken with the same settings (see above). `make pnr` has not been run.
 - The request router misses 1.875 ns. Timed with a 16-bit flit, its allocation path through a multicast stage's held outputs, the arbiters and the fork has -341 ps of setup slack before placement, and it must be split before layout. It had -610 ps before the room registers. The response router (one channel, no multicast) has +654 ps on the same kind of run.
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
 - CI (`make ci`) aims at 30 minutes on 8 cores and 90 minutes on 2 cores, and misses both. The previous full run took about 360 CPU-minutes. Running the 4-SM tests only in the coverage build, stopping each mutant row at its first kill, sharing the build of M17 and compiling the router testbench at -O0 save about 45 CPU-minutes of that (the table above), which leaves about 40 minutes on 8 cores and well over two hours on 2 cores. `make ci` has not been run whole since these changes, and the 16-SM build and tests, the largest part that is left, were not measured again. The four other top-level builds take about 10 CPU-minutes each, and the litmus tests `order_sb`, `order_mp`, `order_cbar` and `order_txbar` over a minute each at 4 SMs, on three builds and the coverage build.
 - `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). The figures above were taken before `watchdog_limits`, `copy_poison`, `release_mixed_wait`, `txbar_copy_wake` and `txbar_flip_park` were added, and the coverage target was not run again with them or with their new cover points.
-- `copy_bandwidth` fails on every build of the matrix: a 16 KiB copy counted into a barrier on the data's banks runs at 51.1% of the same copy without the barrier (15.63 against 30.57 B/cycle at 4 SMs, `make test-top`), below the 90% that the test asks. The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
 - Mutants: 30 rows were drawn, and M02 has left the table because its line is gone. M17, M19 and M20 survive (`dv/known_failures.txt` gives each reason). M07 and M18 were run on other copies of their text until the rows got anchors, and on the lines they were drawn on they are killed by `sizes` (through the node's flit-counter assertion) and `scope_cbar`. M15 is killed by the posted-failure test added to its row. M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy, and the rest are killed (`make mutants`).
