@@ -317,18 +317,19 @@ module imd_target_flit
     plain_banks_o = '0;
     pair_banks_o  = '0;
     write_code_o  = '0;
-    granted_words = '0;
     for (int bank = 0; bank < Banks; bank++) begin
       if (bank / FlitWords == int'(group)) begin
         wanted_banks[bank] = head_valid && head_plain[bank%FlitWords];
         plain_banks_o[bank] = wanted_banks[bank] && !held_words[bank%FlitWords];
         pair_banks_o[bank] = head_pair[bank%FlitWords];
         write_code_o[bank] = word_code[bank%FlitWords];
-        granted_words[bank%FlitWords] = plain_grant_i[bank];
       end
     end
-    granted_words = granted_words & head_plain;
   end
+
+  // Take the group's grants apart from the offer, because the arbiter's grant depends on the
+  // offer and one block for both would read as a combinational loop
+  assign granted_words = FlitWords'(plain_grant_i >> (FlitWords * group)) & head_plain;
 
   assign plain_write_o = head_write;
 
