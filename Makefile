@@ -51,6 +51,7 @@ include dv/top.mk
 include dv/coverage/coverage.mk
 include model/model.mk
 include dv/mutants/mutants.mk
+include syn/pnr.mk
 
 # Lint every shipped build with Verilator and slang
 lint: $(addprefix lint-,$(SHIPPED_BUILDS))

@@ -388,6 +388,47 @@ port, so the scope unit can count local writes as performed.
 ``idle_o`` is high when the sweep has ended, every queue is empty and no
 accepted request is in flight or waiting for its response.
 
+Bank macros
+===========
+
+With the define ``IMD_ASAP7_MACROS`` (set by ``make synth`` and
+``make pnr``) every bank is one ASAP7 ``fakeram7_2048x39`` macro. At
+256 KiB with 32 banks a bank has 2,048 rows and fills the macro. At
+64 KiB with 32 banks, the build that ``make pnr`` lays out, a bank has
+512 rows of 39 bits. The platform has no macro of that size, so the
+bank uses the lowest 512 rows of the same macro and the top two address
+bits are tied low.
+
+.. list-table:: Mappings of a 512 by 39 bank
+   :header-rows: 1
+
+   * - Mapping
+     - Macros per target
+     - Macro area per bank
+     - Read data
+   * - One ``fakeram7_2048x39``, a quarter used
+     - 32
+     - 3,387 um\ :sup:`2`
+     - straight from the macro
+   * - Four ``fakeram7_128x64`` rows
+     - 128
+     - 1,445 um\ :sup:`2`
+     - four-way multiplexer
+   * - ``fakeram7_256x34`` and ``fakeram7_256x32`` side by side, two rows
+     - 128
+     - 1,452 um\ :sup:`2`
+     - two-way multiplexer
+
+The first mapping was chosen. Every fake macro of the platform has the
+same access and setup times, so a smaller macro gains no time, while the
+other mappings add a multiplexer after the macro. That multiplexer would
+sit in the atomic pipeline's correction stage, which already holds the
+macro output, the SECDED correction and the forwarding multiplexer. One
+macro per bank also leaves the macro placer 32 blocks instead of 128 and
+keeps the same wrapper as the default build. The cost is area, about
+108,000 um\ :sup:`2` of macros per target against 46,000. A taped-out
+64 KiB build would use a compiled 512 by 39 macro instead.
+
 Room for later units
 ====================
 

@@ -27,7 +27,8 @@ module imd_sram_1rw #(
   logic [Columns*MacroWidth-1:0]                            wide_wdata;
   logic [      Rows-1:0][Columns-1:0][MacroWidth-1:0]       macro_rdata;
 
-  // Split the address into macro row and word
+  // Split the address into macro row and word. A bank shallower than the macro (512 words at
+  // 64 KiB) uses its low rows, with the upper macro address bits tied low.
   assign macro_addr = MacroAddrW'(addr_i);
   if (Rows > 1) begin : g_rows
     assign row = RowW'(addr_i >> MacroAddrW);

@@ -3,6 +3,13 @@
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO_DIR := $(abspath $(SYN_DIR)/..)
 
+# Select the build, the default one for make synth and 4sm_64k for make pnr
+SYNTH_BUILD ?= default
+BUILD_DEFINES_default := -D IMD_CLUSTER_SMS=16 -D IMD_SMEM_KIB=256 -D IMD_BANKS=32 -D IMD_TRACKERS=64
+BUILD_DEFINES_4sm_64k := -D IMD_CLUSTER_SMS=4 -D IMD_SMEM_KIB=64 -D IMD_BANKS=32 -D IMD_TRACKERS=64
+BUILD_DEFINES = $(BUILD_DEFINES_$(SYNTH_BUILD))
+BUILD_PORTS = $(patsubst IMD_CLUSTER_SMS=%,%,$(filter IMD_CLUSTER_SMS=%,$(BUILD_DEFINES)))
+
 # Select the unit to synthesize as its own top
 SYNTH_UNIT ?= req_agent
 UNIT_TOP_req_agent := imd_req_agent
@@ -17,8 +24,8 @@ UNIT_TOP_mcast := imd_mcast
 UNIT_TOP_cbar := imd_cbar
 UNIT_TOP_node := imd_node
 UNIT_TOP_top := imd_top
-UNIT_PARAMS_req_router := Ports 16 Channels 2 Multicast 1
-UNIT_PARAMS_mcast := Ports 16
+UNIT_PARAMS_req_router = Ports $(BUILD_PORTS) Channels 2 Multicast 1
+UNIT_PARAMS_mcast = Ports $(BUILD_PORTS)
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT_TOP_$(SYNTH_UNIT))
@@ -26,7 +33,7 @@ export DESIGN_NICKNAME = imd
 export FLOW_VARIANT = $(SYNTH_UNIT)
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REPO_DIR)/rtl/imd.f)) \
   $(SYN_DIR)/imd_rsp_router.sv
-export VERILOG_DEFINES = -D IMD_ASAP7_MACROS
+export VERILOG_DEFINES = -D IMD_ASAP7_MACROS $(BUILD_DEFINES)
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(SYNTH_UNIT))
 export SDC_FILE = $(SYN_DIR)/imd.sdc
 
@@ -57,3 +64,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
+
+# Floorplan of each unit for make pnr
+UNIT_UTILIZATION_default := 40
+ifneq ($(UNIT_DIE_$(SYNTH_UNIT)),)
+export DIE_AREA = $(UNIT_DIE_$(SYNTH_UNIT))
+export CORE_AREA = $(UNIT_CORE_$(SYNTH_UNIT))
+else
+export CORE_UTILIZATION = $(or $(UNIT_UTILIZATION_$(SYNTH_UNIT)),$(UNIT_UTILIZATION_default))
+endif
+
+# Write slack at each corner and the routed net count after the final report
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl

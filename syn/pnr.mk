@@ -1,0 +1,23 @@
+# Layout of the 4-SM, 64 KiB build
+
+PNR_WORK := $(BUILD)/pnr
+PNR_UNITS ?= cbar scope ctrl bulk txbar target req_router rsp_router req_agent
+PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+  WORK_HOME=$(PNR_WORK) SYNTH_BUILD=4sm_64k SYNTH_UNIT=$*
+PNR_LOGS = $(PNR_WORK)/logs/asap7/imd/$*
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@python3 syn/pnr_table.py $(PNR_WORK) $(PNR_UNITS)
+
+# Synthesize on its own first, so that a lock can be held around that step alone
+pnr-synth-%:
+	@[ -n "$(FLOW_HOME)" ] || { echo "FAIL pnr-$*: FLOW_HOME is not set"; exit 1; }
+	@echo "pnr: synthesize $*, logs in $(PNR_LOGS)"
+	@TMPDIR=/tmp $(PNR_FLOW) synth > /dev/null \
+	  || { tail -30 $(PNR_LOGS)/1_2_yosys.log; echo "FAIL pnr-$* synthesis"; exit 1; }
+
+pnr-%: pnr-synth-%
+	@echo "pnr: lay out $*"
+	@TMPDIR=/tmp $(PNR_FLOW) finish > $(PNR_LOGS)/pnr.log 2>&1 \
+	  || { tail -30 $(PNR_LOGS)/pnr.log; echo "FAIL pnr-$* layout"; exit 1; }
+	@python3 syn/pnr_table.py $(PNR_WORK) $*

@@ -1,0 +1,74 @@
+#!/usr/bin/env python3
+"""Layout table of the 4-SM, 64 KiB build."""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+NETS = re.compile(r"^nets (\d+) routed (\d+)$")
+CORNER = re.compile(r"^corner (\S+) setup_ws (-?[\d.]+) setup_tns (-?[\d.]+) hold_ws (-?[\d.]+)$")
+
+
+def fail(message):
+    print(f"FAIL pnr table: {message}")
+    sys.exit(1)
+
+
+def metric(path, key):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    data = json.loads(path.read_text())
+    if key not in data:
+        fail(f"no {key} in {path}")
+    return data[key]
+
+
+def corners(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    nets = None
+    slack = {}
+    for line in path.read_text().splitlines():
+        if NETS.match(line):
+            nets = tuple(int(n) for n in NETS.match(line).groups())
+        elif CORNER.match(line):
+            name, *values = CORNER.match(line).groups()
+            slack[name] = tuple(float(v) for v in values)
+        else:
+            fail(f"cannot parse '{line}' in {path}")
+    missing = [c for c in CORNERS if c not in slack]
+    if nets is None or missing:
+        fail(f"no net count or corner {' '.join(missing)} in {path}")
+    return nets, slack
+
+
+def main():
+    work = Path(sys.argv[1])
+    print("make pnr, 4 SMs with 64 KiB, ASAP7 at 1.875 ns, slack in ps at the WC and BC corners")
+    print("| Unit | Cells | Macros | Nets routed | DRC | WC WNS | WC TNS | WC hold | BC WNS | BC TNS "
+          "| BC hold | Core area (um2) | Utilization | Result |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|---|---|---|")
+    failed = False
+    for unit in sys.argv[2:]:
+        logs = work / "logs" / "asap7" / "imd" / unit
+        reports = work / "reports" / "asap7" / "imd" / unit
+        floorplan = logs / "2_1_floorplan.json"
+        cells = metric(floorplan, "floorplan__design__instance__count__stdcell")
+        macros = metric(floorplan, "floorplan__design__instance__count__macros")
+        drc = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
+        area = metric(logs / "6_report.json", "finish__design__core__area")
+        utilization = metric(logs / "6_report.json", "finish__design__instance__utilization")
+        (nets, routed), slack = corners(reports / "6_corners.rpt")
+        good = routed == nets and drc == 0 and all(
+            slack[c][0] >= 0 and slack[c][2] >= 0 for c in CORNERS)
+        failed |= not good
+        timing = " | ".join(f"{slack[c][0]:.1f} | {slack[c][1]:.1f} | {slack[c][2]:.1f}" for c in CORNERS)
+        print(f"| {unit} | {cells:,} | {macros} | {routed:,} of {nets:,} | {drc} | {timing} "
+              f"| {area:,.0f} | {100 * utilization:.1f}% | {'pass' if good else 'FAIL'} |")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
