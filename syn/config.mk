@@ -65,14 +65,22 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
-# Floorplan of each unit for make pnr
+# Floorplan of each unit for make pnr. Units with many ports for their logic get a low
+# utilization, because the pins need about one micron of die edge per nine ports.
 UNIT_UTILIZATION_default := 40
+UNIT_UTILIZATION_cbar := 5
+UNIT_UTILIZATION_scope := 20
+UNIT_UTILIZATION_ctrl := 25
 ifneq ($(UNIT_DIE_$(SYNTH_UNIT)),)
 export DIE_AREA = $(UNIT_DIE_$(SYNTH_UNIT))
 export CORE_AREA = $(UNIT_CORE_$(SYNTH_UNIT))
 else
 export CORE_UTILIZATION = $(or $(UNIT_UTILIZATION_$(SYNTH_UNIT)),$(UNIT_UTILIZATION_default))
 endif
+
+# Repair hold to 20 ps rather than 0, because routed parasitics took the last fraction of a
+# picosecond back on the reset removal check at the slow corner
+export HOLD_SLACK_MARGIN = 20
 
 # Write slack at each corner and the routed net count after the final report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl

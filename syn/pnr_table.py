@@ -6,7 +6,10 @@ import re
 import sys
 from pathlib import Path
 
+from table import MACRO, cell_totals
+
 CORNERS = ("WC", "BC")
+TOP = re.compile(r"Chip area for top module '\\(\S+)'|^=== (\S+) ===$", re.M)
 NETS = re.compile(r"^nets (\d+) routed (\d+)$")
 CORNER = re.compile(r"^corner (\S+) setup_ws (-?[\d.]+) setup_tns (-?[\d.]+) hold_ws (-?[\d.]+)$")
 
@@ -23,6 +26,19 @@ def metric(path, key):
     if key not in data:
         fail(f"no {key} in {path}")
     return data[key]
+
+
+def cells(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    stat = path.read_text()
+    tops = TOP.findall(stat)
+    if not tops:
+        fail(f"no top module in {path}")
+    top = tops[-1][0] or tops[-1][1]
+    total, counts = cell_totals(stat, top)
+    macros = sum(n for name, n in counts.items() if MACRO.match(name))
+    return total - macros, macros
 
 
 def corners(path):
@@ -54,9 +70,7 @@ def main():
     for unit in sys.argv[2:]:
         logs = work / "logs" / "asap7" / "imd" / unit
         reports = work / "reports" / "asap7" / "imd" / unit
-        floorplan = logs / "2_1_floorplan.json"
-        cells = metric(floorplan, "floorplan__design__instance__count__stdcell")
-        macros = metric(floorplan, "floorplan__design__instance__count__macros")
+        logic, macros = cells(reports / "synth_stat.txt")
         drc = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
         area = metric(logs / "6_report.json", "finish__design__core__area")
         utilization = metric(logs / "6_report.json", "finish__design__instance__utilization")
@@ -65,7 +79,7 @@ def main():
             slack[c][0] >= 0 and slack[c][2] >= 0 for c in CORNERS)
         failed |= not good
         timing = " | ".join(f"{slack[c][0]:.1f} | {slack[c][1]:.1f} | {slack[c][2]:.1f}" for c in CORNERS)
-        print(f"| {unit} | {cells:,} | {macros} | {routed:,} of {nets:,} | {drc} | {timing} "
+        print(f"| {unit} | {logic:,} | {macros} | {routed:,} of {nets:,} | {drc} | {timing} "
               f"| {area:,.0f} | {100 * utilization:.1f}% | {'pass' if good else 'FAIL'} |")
     sys.exit(1 if failed else 0)
 
