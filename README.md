@@ -160,14 +160,39 @@ The SDC sets the clock and gives every port other than the clock a maximum delay
 | Target with the atomic unit (`imd_target`) | not finished | | | | |
 | Request router (`imd_router`, 16 ports, 2 channels, multicast) | not finished | | | | |
 
-Every figure is from `make synth` (one unit with `make synth-UNIT`). The response router ran with the flattening setting above. The request agent, scope unit, transaction barriers, bulk engine, multicast stage and cluster barrier ran before that setting was added, and the control unit in the previous release, before the error log's extra counts grew from four to six bits. The target was still in ABC mapping when the run was stopped, and the request router was not run again after the output buffers moved into RAM, so both have no figures in this release. In the request agent, the coalescer holds 76,341 cells (12,685 flops, most of them the lane images), the gather stage 43,700, the reassembler 64,869 (its 4 kbit assembly register and lane extraction), and the tracker 8,726. Placement and routing (`make pnr`) have not been run.
+Every figure is from `make synth` (one unit with `make synth-UNIT`). The response router ran with the flattening setting above. The request agent, scope unit, transaction barriers, bulk engine, multicast stage and cluster barrier ran before that setting was added, and the control unit in the previous release, before the error log's extra counts grew from four to six bits. The target was still in ABC mapping when the run was stopped, and the request router was not run again after the output buffers moved into RAM, so both have no figures in this release. In the request agent, the coalescer holds 76,341 cells (12,685 flops, most of them the lane images), the gather stage 43,700, the reassembler 64,869 (its 4 kbit assembly register and lane extraction), and the tracker 8,726. The layout of the 4-SM build is in the next section.
+
+## Layout with `make pnr`
+
+`make pnr` takes the 4-SM, 64 KiB build (4 SMs, 64 KiB per SM, 32 banks, 64 trackers, every feature) through the stock OpenROAD flow on ASAP7, from synthesis to the final report, at 533 MHz (1.875 ns) at the slow (WC) and fast (BC) corners. Each unit is synthesized and laid out as its own top level from the same `syn/config.mk` and `syn/imd.sdc` as `make synth`. The make variable `SYNTH_BUILD=4sm_64k` selects the build's defines and gives the routers and the multicast stage 4 ports. Every unit has its own flow variant under `build/pnr`, and you can lay out one with `make pnr-UNIT` (for example `make pnr-scope`). The rules are in `syn/pnr.mk`. You need the OpenROAD flow scripts, named by `FLOW_HOME`.
+
+The floorplan is set per unit in `syn/config.mk`. Units run at 40% utilization, and units with many ports for their logic run lower so that their pins fit on the die edge. Every bank is one `fakeram7_2048x39` with a 2 um halo, as the target document explains under Bank macros. Hold is repaired to a 20 ps margin. A unit above about 60,000 cells needs more memory than a 24 GB build machine has. It must be laid out as its submodules, each from the same config and SDC, and `make pnr` fails on every unit that has not been split yet (`PNR_TOO_LARGE` in `syn/pnr.mk`).
+
+After the flow's final report, `syn/pnr_corners.tcl` writes the routed net count and the setup and hold slack at each corner. `syn/pnr_table.py` prints the table below from that report, the detailed router's DRC count (`5_2_route.json`) and the final area (`6_report.json`). It fails if a report or a line is missing, and it marks a unit FAIL unless every net is routed, the router reports no DRC violation and no setup or hold slack is negative at either corner. Cells are the synthesized standard cells without the macros, slack is in ps, and TNS is the total negative setup slack.
+
+| Unit | Cells | Macros | Nets routed | DRC | WC WNS | WC TNS | WC hold | BC WNS | BC TNS | BC hold | Core area (um²) | Utilization | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| Cluster barrier (`imd_cbar`) | 143 | 0 | 260 of 260 | 0 | +1,277.5 | 0.0 | +24.4 | +1,397.6 | 0.0 | +30.7 | 405 | 7.4% | pass |
+| Scope unit (`imd_scope`) | 6,173 | 0 | 7,247 of 7,247 | 0 | +713.0 | 0.0 | +42.6 | +937.1 | 0.0 | +28.7 | 3,964 | 21.7% | pass |
+
+Every row is from `make pnr` (one unit with `make pnr-UNIT`). The units below were not laid out, and their cells come from the synthesis step of `make pnr`.
+
+| Unit | Cells | Macros | Reason |
+|---|---|---|---|
+| Control (`imd_ctrl`) | 14,060 | 0 | Not laid out in this release |
+| Bulk engine (`imd_bulk`) | 33,542 | 0 | Not laid out in this release |
+| Target with the atomic unit and transaction barriers (`imd_target`) | not finished | | Synthesis at 4 SMs did not finish in this release |
+| Request router (`imd_router`, 4 ports, 2 channels, multicast) | 174,316 | 64 | Past 60,000 cells. Its only submodules are the four output buffers of about 4,600 cells each, and the input buffers, allocator, multicast stage and crossbar sit in the router's own module |
+| Response router (`imd_rsp_router`, 4 ports, 1 channel) | 77,993 | 56 | Past 60,000 cells. Each output buffer holds about 3,300 cells and the rest sits in the router's own module |
+| Request agent (`imd_req_agent`) | not finished | | Synthesis at 4 SMs did not finish in this release. At 16 SMs it is 205,311 cells (`make synth`), most of them in the coalescer and the reassembler |
 
 ## Known issues
 
 Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
 - A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
-- `make synth` has no figures for the target and the request router, and the figures it has were not all taken with the same settings (see above). The response router's worst path has +64 ps before placement, which wires will likely take. `make pnr` has not been run.
+- `make synth` has no figures for the target and the request router, and the figures it has were not all taken with the same settings (see above). The response router's worst path has +64 ps before placement, which wires will likely take.
+- `make pnr` has laid out only the cluster barrier and the scope unit, and both pass. The other units have no layout in this release (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone.
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
 - CI (`make ci`) aims at 30 minutes and takes longer. The last full run on this machine, shared with other builds, spent 54 minutes in its test and coverage stage before the mutants, because the 16-SM tests simulate at about 340 cycles per CPU second and the test stage runs half as many jobs as there are cores.
 - `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). No top-level test writes the watchdog limits, copies a poisoned source word, or sends a release while a release of another scope waits.
