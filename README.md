@@ -192,7 +192,7 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 
 - A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
 - `make synth` has no figures for the target and the request router, and the figures it has were not all taken with the same settings (see above). The response router's worst path has +64 ps before placement, which wires will likely take.
-- `make pnr` has laid out only the cluster barrier and the scope unit, and both pass. The control unit's layout stops in clock-tree synthesis on hold (-142 ps at `u_errlog.node_extra_q[32]`, 2,323 endpoints), and the path has not been traced yet. The other units have no layout in this release (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone. The request agent's reassembler (64,615 cells) and the request router's own module (about 156,000) are past that size even alone. The target's synthesis at 4 SMs did not finish.
+- `make pnr` has laid out only the cluster barrier and the scope unit, and both pass. The control unit's layout stops in clock-tree synthesis on hold (-142 ps at `u_errlog.node_extra_q[32]`, 2,323 endpoints). The worst endpoint is a register loaded straight from the `err_i` port, which suggests that the 40 ps minimum input delay does not cover the clock tree's insertion delay, but the path has not been traced. The other units have no layout in this release (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone. The request agent's reassembler (64,615 cells) and the request router's own module (about 156,000) are past that size even alone. The target's synthesis at 4 SMs did not finish.
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
 - CI (`make ci`) aims at 30 minutes and takes longer. The last full run on this machine, shared with other builds, spent 54 minutes in its test and coverage stage before the mutants, because the 16-SM tests simulate at about 340 cycles per CPU second and the test stage runs half as many jobs as there are cores.
 - `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). No top-level test writes the watchdog limits, copies a poisoned source word, or sends a release while a release of another scope waits.
