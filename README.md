@@ -180,13 +180,38 @@ The SDC sets the clock and gives every port other than the clock a maximum delay
 
 Every figure is from `make synth` (one unit with `make synth-UNIT`). The request agent, scope unit, transaction barriers, bulk engine, multicast stage and cluster barrier ran before that setting was added, and the control unit in the previous release, before the error log's extra counts grew from four to six bits. The target was still in ABC mapping when the run was stopped, so it has no figures in this release. Neither router has been synthesized since its input buffers moved into RAM. Before that, the response router mapped to 588,518 cells and 47,552 flops with +64 ps of slack, and the router's own document gives that breakdown and the slack of the new allocation logic, timed on 16-port routers with a narrow flit. In the request agent, the coalescer holds 76,341 cells (12,685 flops, most of them the lane images), the gather stage 43,700, the reassembler 64,869 (its 4 kbit assembly register and lane extraction), and the tracker 8,726. Placement and routing (`make pnr`) have not been run.
 
+## Layout with `make pnr`
+
+`make pnr` takes the 4-SM, 64 KiB build (4 SMs, 64 KiB per SM, 32 banks, 64 trackers, every feature) through the stock OpenROAD flow on ASAP7, from synthesis to the final report, at 533 MHz (1.875 ns) at the slow (WC) and fast (BC) corners. Each unit is synthesized and laid out as its own top level from the same `syn/config.mk` and `syn/imd.sdc` as `make synth`. The make variable `SYNTH_BUILD=4sm_64k` selects the build's defines and gives the routers and the multicast stage 4 ports. Every unit has its own flow variant under `build/pnr`, and you can lay out one with `make pnr-UNIT` (for example `make pnr-scope`). The rules are in `syn/pnr.mk`. You need the OpenROAD flow scripts, named by `FLOW_HOME`.
+
+The floorplan is set per unit in `syn/config.mk`. Units run at 40% utilization, and units with many ports for their logic run lower so that their pins fit on the die edge. Every bank is one `fakeram7_2048x39` with a 2 um halo, as the target document explains under Bank macros. Hold is repaired to a 20 ps margin. A unit above about 60,000 cells needs more memory than a 24 GB build machine has. It must be laid out as its submodules, each from the same config and SDC, and `make pnr` fails on every unit that has not been split yet (`PNR_TOO_LARGE` in `syn/pnr.mk`).
+
+After the flow's final report, `syn/pnr_corners.tcl` writes the routed net count and the setup and hold slack at each corner. `syn/pnr_table.py` prints the table below from that report, the detailed router's DRC count (`5_2_route.json`) and the final area (`6_report.json`). It fails if a report or a line is missing, and it marks a unit FAIL unless every net is routed, the router reports no DRC violation and no setup or hold slack is negative at either corner. Cells are the synthesized standard cells without the macros, slack is in ps, and TNS is the total negative setup slack.
+
+| Unit | Cells | Macros | Nets routed | DRC | WC WNS | WC TNS | WC hold | BC WNS | BC TNS | BC hold | Core area (um²) | Utilization | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| Cluster barrier (`imd_cbar`) | 143 | 0 | 260 of 260 | 0 | +1,277.5 | 0.0 | +24.4 | +1,397.6 | 0.0 | +30.7 | 405 | 7.4% | pass |
+| Scope unit (`imd_scope`) | 6,173 | 0 | 7,247 of 7,247 | 0 | +713.0 | 0.0 | +42.6 | +937.1 | 0.0 | +28.7 | 3,964 | 21.7% | pass |
+
+Every row is from `make pnr` (one unit with `make pnr-UNIT`). The units below were not laid out, and their cells come from the synthesis step of `make pnr`.
+
+| Unit | Cells | Macros | Reason |
+|---|---|---|---|
+| Control (`imd_ctrl`) | 14,060 | 0 | The layout stopped in clock-tree synthesis. Hold repair found 2,323 endpoints below the 20 ps margin and stopped at the flow's buffer limit after 3,873 hold buffers, with the worst hold slack at -142 ps (`u_errlog.node_extra_q[32]`) |
+| Bulk engine (`imd_bulk`) | 33,542 | 0 | Not laid out in this release |
+| Target with the atomic unit and transaction barriers (`imd_target`) | not finished | | Synthesis at 4 SMs did not finish in this release |
+| Request router (`imd_router`, 4 ports, 2 channels, multicast) | 174,316 | 64 | Past 60,000 cells. Its only submodules are the four output buffers of about 4,600 cells each, and the input buffers, allocator, multicast stage and crossbar sit in the router's own module |
+| Response router (`imd_rsp_router`, 4 ports, 1 channel) | 77,993 | 56 | Past 60,000 cells. Each output buffer holds about 3,300 cells and the rest sits in the router's own module |
+| Request agent (`imd_req_agent`) | 210,322 | 11 | Past 60,000 cells. Its kept submodules are the coalescer (57,704 cells of its own), its address check (23,910) and gather stage (43,314), and the reassembler (64,615 of its own, past 60,000 even alone) with its context FIFO (2,816). The tracker and the rest of the agent hold 17,974 |
+
 ## Known issues
 
 Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
 - With 16 banks a bulk copy counted into a barrier whose word shares banks with the copy's data runs at 80% of the same copy without a barrier (24.6 against 30.5 B/cycle at 7 SMs, `copy_bandwidth`, `make test-top`), short of 90%. A 128-byte packet writes each bank twice at 16 banks, so the barrier's banks have no free cycle for the update's read and write-back. The 2-, 4- and 8-SM builds, with 32 banks, reach 99%.
-- `make synth` has no figures for the target and the two routers, and the figures it has were not all taken with the same settings (see above). `make pnr` has not been run.
+- `make synth` has no figures for the target and the two routers, and the figures it has were not all taken with the same settings (see above).
 - The request router misses 1.875 ns. Timed with a 16-bit flit, its allocation path through a multicast stage's held outputs, the arbiters and the fork has -341 ps of setup slack before placement, and it must be split before layout. It had -610 ps before the room registers. The response router (one channel, no multicast) has +654 ps on the same kind of run.
+- `make pnr` has laid out only the cluster barrier and the scope unit, and both pass. The control unit's layout stops in clock-tree synthesis on hold (-142 ps at `u_errlog.node_extra_q[32]`, 2,323 endpoints). The worst endpoint is a register loaded straight from the `err_i` port, which suggests that the 40 ps minimum input delay does not cover the clock tree's insertion delay, but the path has not been traced. The other units have no layout in this release (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone. The request agent's reassembler (64,615 cells) and the request router's own module (about 156,000) are past that size even alone. The target's synthesis at 4 SMs did not finish.
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
 - CI (`make ci`) aims at 30 minutes on 8 cores and 90 minutes on 2 cores, and misses both. The previous full run took about 360 CPU-minutes. Running the 4-SM tests only in the coverage build, stopping each mutant row at its first kill, sharing the build of M17 and compiling the router testbench at -O0 save about 45 CPU-minutes of that (the table above), which leaves about 40 minutes on 8 cores and well over two hours on 2 cores. `make ci` has not been run whole since these changes, and the 16-SM build and tests, the largest part that is left, were not measured again. The four other top-level builds take about 10 CPU-minutes each, and the litmus tests `order_sb`, `order_mp`, `order_cbar` and `order_txbar` over a minute each at 4 SMs, on three builds and the coverage build.
 - `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). The figures above were taken before `watchdog_limits`, `copy_poison`, `release_mixed_wait`, `txbar_copy_wake` and `txbar_flip_park` were added, and the coverage target was not run again with them or with their new cover points.
