@@ -170,5 +170,5 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
 - CI (`make ci`) aims at 30 minutes and takes longer. The last full run on this machine, shared with other builds, spent 54 minutes in its test and coverage stage before the mutants, because the 16-SM tests simulate at about 340 cycles per CPU second and the test stage runs half as many jobs as there are cores.
 - `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). The figures above were taken before `watchdog_limits`, `copy_poison`, `release_mixed_wait`, `txbar_copy_wake` and `txbar_flip_park` were added, and the coverage target was not run again with them or with their new cover points.
-- `copy_bandwidth` fails on every build of the matrix: a 16 KiB copy counted into a barrier on the data's banks runs at 51.1% of the same copy without the barrier (15.63 against 30.57 B/cycle at 4 SMs, `make test-top`), below the 90% that the test asks. The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
+- `copy_bandwidth` fails on the 2-, 4-, 7- and 8-SM builds (the 16-SM build was not run with the new check): a 16 KiB copy counted into a barrier on the data's banks runs at 51.1% of the same copy without the barrier (15.63 against 30.57 B/cycle at 4 SMs, `make test-top`), below the 90% that the test asks. The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
 - Mutants: 30 rows were drawn, and M02 has left the table because its line is gone. M17, M19 and M20 survive (`dv/known_failures.txt` gives each reason). M07 and M15 survived their first tests and are killed by the tests added to their rows (`copy_eight`, and the posted-failure tests). M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy, and the rest are killed (`make mutants`).
