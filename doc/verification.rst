@@ -623,6 +623,12 @@ completion that is not the last (``imd_req_reassemble``) is never seen. The test
 of these. Run on the same build next to the 62, they pass and raise the
 figures to 99.3% of the lines and 97.2% of the branches.
 
+The tests ``watchdog_limits``, ``copy_poison``, ``release_mixed_wait``,
+``txbar_copy_wake`` and ``txbar_flip_park`` and their cover points came
+after this run. They pass on the 2-, 4-, 7- and 8-SM builds with
+``make test-top``, but ``make coverage`` has not been run with them, so the
+figures above do not count them.
+
 Formal
 ======
 
