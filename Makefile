@@ -33,6 +33,18 @@ BUILD_JOBS ?= 2
 VERILATOR_CORE_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique -O2
 VERILATOR_FLAGS := $(VERILATOR_CORE_FLAGS) --build-jobs $(BUILD_JOBS) -CFLAGS -O1
 
+# Cache every Verilator C++ compile under the build folder, so a clean clone starts empty. Make
+# calls below the first, among them those in the mutant copies, keep the first call's cache, where
+# the runtime library and the unchanged files of a copy hit.
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE := $(if $(shell command -v ccache),ccache)
+endif
+ifeq ($(MAKELEVEL),0)
+CCACHE_DIR := $(BUILD)/ccache
+CCACHE_BASEDIR := $(ROOT)
+endif
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
+
 export ROOT BUILD CONFIG_DEFINES CONFIG_GIVEN RTL_F VERILATOR VERILATOR_FLAGS VERILATOR_CORE_FLAGS \
   CLUSTER_SMS SMEM_KIB BANKS TRACKERS FEATURES BUILD_JOBS
 
