@@ -33,9 +33,8 @@ BUILD_JOBS ?= 2
 VERILATOR_CORE_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique -O2
 VERILATOR_FLAGS := $(VERILATOR_CORE_FLAGS) --build-jobs $(BUILD_JOBS) -CFLAGS -O1
 
-# Cache every Verilator C++ compile under the build folder, so a clean clone starts empty. Make
-# calls below the first, among them those in the mutant copies, keep the first call's cache, where
-# the runtime library and the unchanged files of a copy hit.
+# Cache the Verilator C++ compiles under the build folder, so a clean clone starts empty. Make
+# calls below the first, those in the mutant copies among them, keep the first call's cache.
 ifeq ($(origin OBJCACHE),undefined)
 OBJCACHE := $(if $(shell command -v ccache),ccache)
 endif

@@ -59,7 +59,7 @@ Without a configuration variable, `make test` runs the unit tests and the top-le
 
 ## Build and test
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, eqy, GNU make, g++ and Python 3. The CI test command is:
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, eqy, GNU make, g++, ccache and Python 3. The CI test command is:
 
     make ci  # CI test command
 
@@ -75,6 +75,8 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuz
 
 `make ci` runs the stages `test`, `mutants`, `coverage`, `lint`, `elab` and `formal` in one make, so every build, test and proof of every stage draws from the same `CI_JOBS` job slots and no core waits for a stage to end. The C++ compiles of the top-level builds and the mutant runs take their slots from make as well. The stages start in that order, which puts the 16-SM build first, because it and its tests are the longest chain. `CI_JOBS` is one per core, but no more than one per 3 GB of memory, because a 16-SM lint or elaboration takes about 3 GB and each C++ compile job of the 16-SM testbench about 1.5 GB. On a machine with 2 cores it is 2. Each stage prints its wall time and the CPU time (user and system) of everything it ran, each build its CPU time, and each top-level test and mutant row the CPU seconds of its run at the end of its `PASS` or `FAIL` line.
 
+Every Verilator C++ compile goes through ccache when it is installed, with the cache in `build/ccache`, so a clean clone starts with an empty cache and `make clean` empties it. Make calls below the first, those in the mutant copies among them, use the first call's cache. Within one CI run the cache saves the Verilator runtime library (about 18 CPU seconds), which is compiled once for each set of compile flags instead of once per build. The generated files of the mutant copies do not hit, because the selector package of a copy changes every file that Verilator writes. A build repeated after its folder is removed hits in full (the cluster-barrier testbench took 75 s cold and 7 s from the cache). You can switch the cache off with `OBJCACHE=`.
+
 The coverage build is the 4-SM, 64 KiB configuration of the matrix with the same test list, so in `make ci` its results count as that configuration's tests, and the test stage builds and runs the other four configurations only. A test that fails in the coverage build prints `FAIL` with its name and fails `make coverage`. Plain `make test` still runs all five builds. The targets run one job at a time unless you give `-j`, for example `make -j8 coverage`.
 
 The top-level matrix runs every test of `dv/tests/cases/top_tests.txt` on the 2-, 4-, 7- and 8-SM builds. The 16-SM build runs the throughput measurements (`alltoall`, `permutation`, `share`), `latency`, `random`, the litmus shapes (`order_mp`, `order_sb`, `order_iriw`, `order_cbar`, `order_txbar`), `cbar_latency`, `mcast16k` and `copy_bandwidth`. To run a few tests of one build, name them, for example `make test-top TOP_CONFIGS=4sm_64k TOP_ONLY=random,sizes`.
@@ -86,7 +88,7 @@ A mutant row names a make call, or `eqy` for an equivalence proof whose settings
     python3 scripts/mutants.py draw --unit scope --count 4 \
       --test "test-top CLUSTER_SMS=4 SMEM_KIB=64 TOP_ONLY=fences" rtl/imd_scope.sv
 
-The table gives the cost of the expensive jobs in CPU seconds (user and system), each measured alone on this tree with one compile job. Every figure was taken while other builds loaded the machine, so the wall times were two to four times the CPU times and are left out. The rows marked as from the previous release were not measured again, among them every 16-SM job, and two of them give wall times.
+The table gives the cost of the expensive jobs in CPU seconds (user and system), measured on this tree with one job at a time, or with two where a row says so. Every figure was taken while other builds loaded the machine, so the wall times were two to four times the CPU times and are left out. The rows marked as from the previous release were not measured again, among them every 16-SM job, and two of them give wall times.
 
 | Job | Make target | CPU time | Peak memory |
 |---|---|---|---|
@@ -106,12 +108,15 @@ The table gives the cost of the expensive jobs in CPU seconds (user and system),
 | Target testbench, both builds and runs (previous release) | `make test-target` | 287 s | 0.9 GB |
 | Formal proofs and their fault checks, two jobs (previous release, wall time) | `make formal` | 127 s | |
 | Elaboration of 4 SMs with 64 KiB | `make elab-4sm_64k` | 144 s | 0.9 GB |
-| Mutants, 4-SM shared build and its baseline of 25 tests | `make mutants` | 902 s | |
-| Mutants, a killed 4-SM row | `make mutants` | 0.6 to 56 s | |
-| Mutants, a surviving 4-SM row (M19, M20) | `make mutants` | 65 to 70 s | |
-| Mutants, control build and baseline, then each row | `make mutants` | 231 s, then 47 to 58 s | |
-| Mutants, router build and baseline, then each row | `make mutants` | 175 s, then 0.1 to 41 s | |
-| Mutants, eqy proofs of M12 and M14 | `make mutants` | 155 and 20 s | |
+| Mutants, the whole stage with two jobs (1,488 s wall) | `make ci CI_STAGES=mutants CI_JOBS=2` | 2,687 s | |
+| Mutants, 4-SM shared build and its baseline of 25 tests | `make mutants` | 802 s | |
+| Mutants, a killed 4-SM row | `make mutants` | 0.5 to 51 s | |
+| Mutants, a surviving 4-SM row (M17, M19, M20) | `make mutants` | 91, 65 and 63 s | |
+| Mutants, control build and baseline, then each row | `make mutants` | 169 s, then 42 to 59 s | |
+| Mutants, target build and baseline, then each row | `make mutants` | 166 s, then 0.9 to 165 s | |
+| Mutants, router build and baseline, then each row | `make mutants` | 164 s, then 0.1 to 36 s | |
+| Mutants, cluster-barrier build and baseline | `make mutants` | 81 s | |
+| Mutants, eqy proofs of M12, M14 and M03 | `make mutants` | 192, 22 and 7 s | |
 
 The 16-SM design simulates at about 340 cycles per CPU second, most of it in the nodes' own logic, so the 16-SM build runs only the tests that need sixteen SMs.
 
