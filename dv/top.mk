@@ -12,6 +12,23 @@ TOP_RTL_DEPS ?= $(wildcard rtl/*.sv rtl/*.f)
 TOP_VERILATOR_FLAGS := $(VERILATOR_CORE_FLAGS) -Wno-lint -Wno-style -Wno-TIMESCALEMOD --unroll-count 4 \
   --top-module imd_tb_top +incdir+dv/tb
 TOP_CXX_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0
+
+# Compile the C++ of a Verilator output folder. Root files that define nothing but coroutines hold
+# the test tasks, inlined at every call, which are 40% of the C++. They are moved to the slow
+# classes, because at OPT_SLOW they compile three times faster and the tests run no slower.
+define top_cxx_make
+cd $(1) && \
+tests=$$(awk '/^[A-Za-z].*___024root___[A-Za-z0-9_]+\(.*\{$$/ {n[FILENAME] += ($$1 == "VlCoroutine") ? 1 : 1000000} \
+  END {for (f in n) if (n[f] < 1000000) {sub(/\.cpp$$/, "", f); print f}}' Vimd_tb_top___024root__[0-9]*.cpp \
+  | grep -v Slow | sort) && \
+fast=$$(sed -n '/^VM_CLASSES_FAST += /,/^$$/p' Vimd_tb_top_classes.mk | sed '1d;s/[ \\]//g' | grep . \
+  | grep -vxF "$$tests") && \
+slow=$$(sed -n '/^VM_CLASSES_SLOW += /,/^$$/p' Vimd_tb_top_classes.mk | sed '1d;s/[ \\]//g' | grep .) && \
+echo "C++: $$(echo $$tests | wc -w) test files at OPT_SLOW" && \
+$(MAKE) --no-print-directory -f Vimd_tb_top.mk $(2) VM_CLASSES_FAST="$$(echo $$fast)" \
+  VM_CLASSES_SLOW="$$(echo $$slow $$tests)"
+endef
+
 TOP_TIMEOUT ?= 600
 
 # Build configurations of the matrix
@@ -72,7 +89,7 @@ $(BUILD)/top_%/Vimd_tb_top: $(TOP_TB_DEPS) $(TOP_RTL_DEPS)
 	+@TIMEFORMAT='%U %S'; \
 	{ time { $(VERILATOR) $(TOP_VERILATOR_FLAGS) --main --exe $(TOP_DEFINES_$*) $(TOP_RTL) \
 	      $(TOP_TB_SOURCES) -Mdir $(BUILD)/top_$*/obj -o ../Vimd_tb_top && \
-	    $(MAKE) --no-print-directory -C $(BUILD)/top_$*/obj -f Vimd_tb_top.mk $(TOP_CXX_OPT); } \
+	    $(call top_cxx_make,$(BUILD)/top_$*/obj,$(TOP_CXX_OPT)); } \
 	  > $(BUILD)/top_$*/build.log 2>&1; } 2> $(BUILD)/top_$*/build.time; status=$$?; \
 	cpu=$$(awk '{printf "%.0f", $$1 + $$2}' $(BUILD)/top_$*/build.time); \
 	if [ $$status -eq 0 ]; then echo "top: built $* in $$cpu s CPU"; else \

@@ -65,7 +65,7 @@ $(COV_TB): $(TOP_TB_DEPS) $(TOP_RTL_DEPS) dv/tb/imd_tb_cover.sv dv/coverage/cove
 	+@TIMEFORMAT='%U %S'; \
 	{ time { $(VERILATOR) $(TOP_VERILATOR_FLAGS) $(COV_FLAGS) --main --exe $(TOP_DEFINES_$(COV_CONFIG)) \
 	      $(TOP_RTL) $(COV_SOURCES) -Mdir $(COV_BUILD)/obj -o ../Vimd_tb_top && \
-	    $(MAKE) --no-print-directory -C $(COV_BUILD)/obj -f Vimd_tb_top.mk $(COV_CXX_OPT); } \
+	    $(call top_cxx_make,$(COV_BUILD)/obj,$(COV_CXX_OPT)); } \
 	  > $(COV_BUILD)/build.log 2>&1; } 2> $(COV_BUILD)/build.time; status=$$?; \
 	cpu=$$(awk '{printf "%.0f", $$1 + $$2}' $(COV_BUILD)/build.time); \
 	if [ $$status -eq 0 ]; then echo "coverage: built the $(COV_CONFIG) testbench in $$cpu s CPU"; else \

@@ -77,6 +77,8 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuz
 
 Every Verilator C++ compile goes through ccache when it is installed, with the cache in `build/ccache`, so a clean clone starts with an empty cache and `make clean` empties it. Make calls below the first, those in the mutant copies among them, use the first call's cache. Within one CI run the cache saves the Verilator runtime library (about 18 CPU seconds), which is compiled once for each set of compile flags instead of once per build. The generated files of the mutant copies do not hit, because the selector package of a copy changes every file that Verilator writes. A build repeated after its folder is removed hits in full (the cluster-barrier testbench took 75 s cold and 7 s from the cache). You can switch the cache off with `OBJCACHE=`.
 
+Verilator inlines the top-level test tasks at every call, and the root files that define nothing but their coroutines are about 25 MB of the 64 MB of C++ of a 4-SM build. The build finds those files in Verilator's output and compiles them at `OPT_SLOW` (-O0) with the constructors, while the RTL stays at -O1. This cut the 4-SM build from 600 to 426 CPU seconds, and its 65 tests took no longer. Keeping the tasks out of line with `/*verilator no_inline_task*/` is not possible in Verilator 5.052, which refuses it (IMPURE) for every task that reads a testbench signal, and every test task does.
+
 The coverage build is the 4-SM, 64 KiB configuration of the matrix with the same test list, so in `make ci` its results count as that configuration's tests, and the test stage builds and runs the other four configurations only. A test that fails in the coverage build prints `FAIL` with its name and fails `make coverage`. Plain `make test` still runs all five builds. The targets run one job at a time unless you give `-j`, for example `make -j8 coverage`.
 
 The top-level matrix runs every test of `dv/tests/cases/top_tests.txt` on the 2-, 4-, 7- and 8-SM builds. The 16-SM build runs the throughput measurements (`alltoall`, `permutation`, `share`), `latency`, `random`, the litmus shapes (`order_mp`, `order_sb`, `order_iriw`, `order_cbar`, `order_txbar`), `cbar_latency`, `mcast16k` and `copy_bandwidth`. To run a few tests of one build, name them, for example `make test-top TOP_CONFIGS=4sm_64k TOP_ONLY=random,sizes`.
@@ -92,9 +94,9 @@ The table gives the cost of the expensive jobs in CPU seconds (user and system),
 
 | Job | Make target | CPU time | Peak memory |
 |---|---|---|---|
-| Top-level testbench build, 4 SMs | `make test-top` | 599 s | 2.3 GB |
-| The 65 tests of the 4-SM build | `make test-top` | 541 s | |
-| `order_sb`, `order_mp`, `order_cbar` and `order_txbar` at 4 SMs, each | `make test-top` | 64 to 77 s | |
+| Top-level testbench build, 4 SMs | `make test-top` | 426 s | 2.3 GB |
+| The 65 tests of the 4-SM build | `make test-top` | 392 s | |
+| `order_sb`, `order_mp`, `order_cbar` and `order_txbar` at 4 SMs, each | `make test-top` | 46 to 54 s | |
 | `alltoall`, `share` and `copy_bandwidth` at 16 SMs (previous release) | `make test-top` | 90, 60 and 83 s | |
 | Coverage build, 4 SMs | `make coverage` | 790 s | |
 | The 65 tests of the coverage build | `make coverage` | 710 s | |
