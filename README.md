@@ -77,7 +77,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuz
 
 Every Verilator C++ compile goes through ccache when it is installed, with the cache in `build/ccache`, so a clean clone starts with an empty cache and `make clean` empties it. Make calls below the first, those in the mutant copies among them, use the first call's cache. Within one CI run the cache saves the Verilator runtime library (about 18 CPU seconds), which is compiled once for each set of compile flags instead of once per build. The generated files of the mutant copies do not hit, because the selector package of a copy changes every file that Verilator writes. A build repeated after its folder is removed hits in full (the cluster-barrier testbench took 75 s cold and 7 s from the cache). You can switch the cache off with `OBJCACHE=`.
 
-Verilator inlines the top-level test tasks at every call, and the root files that define nothing but their coroutines are about 25 MB of the 64 MB of C++ of a 4-SM build. The build finds those files in Verilator's output and compiles them at `OPT_SLOW` (-O0) with the constructors, while the RTL stays at -O1. This cut the 4-SM build from 600 to 426 CPU seconds, and its 65 tests took no longer. Keeping the tasks out of line with `/*verilator no_inline_task*/` is not possible in Verilator 5.052, which refuses it (IMPURE) for every task that reads a testbench signal, and every test task does.
+Verilator inlines the top-level test tasks at every call, and the root files that define nothing but their coroutines are about 25 MB of the 64 MB of C++ of a 4-SM build. The build finds those files in Verilator's output and compiles them at `OPT_SLOW` (-O0) with the constructors, while the RTL stays at -O1. Measured side by side, this cut the 4-SM build from 600 to 426 CPU seconds, and its 65 tests took 392 CPU seconds against 395 before. Keeping the tasks out of line with `/*verilator no_inline_task*/` is not possible in Verilator 5.052, which refuses it (IMPURE) for every task that reads a testbench signal, and every test task does.
 
 The coverage build is the 4-SM, 64 KiB configuration of the matrix with the same test list, so in `make ci` its results count as that configuration's tests, and the test stage builds and runs the other four configurations only. A test that fails in the coverage build prints `FAIL` with its name and fails `make coverage`. Plain `make test` still runs all five builds. The targets run one job at a time unless you give `-j`, for example `make -j8 coverage`.
 
