@@ -98,7 +98,7 @@ The table gives the cost of the expensive jobs in CPU seconds (user and system),
 | The 65 tests of the 4-SM build | `make test-top` | 392 s | |
 | `order_sb`, `order_mp`, `order_cbar` and `order_txbar` at 4 SMs, each | `make test-top` | 46 to 54 s | |
 | `alltoall`, `share` and `copy_bandwidth` at 16 SMs (previous release) | `make test-top` | 90, 60 and 83 s | |
-| Coverage build, 4 SMs | `make coverage` | 790 s | |
+| Coverage build, 4 SMs | `make coverage` | 485 s | |
 | The 65 tests of the coverage build | `make coverage` | 710 s | |
 | Router testbench, build and run | `make test-router` | 142 and 58 s | 1.1 GB |
 | Control testbench, build and run | `make test-ctrl` | 231 s | |
