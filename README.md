@@ -59,7 +59,7 @@ Without a configuration variable, `make test` runs the unit tests and the top-le
 
 ## Build and test
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, eqy, GNU make, g++ and Python 3. The CI test command is:
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, eqy, GNU make, g++, ccache and Python 3. The CI test command is:
 
     make ci  # CI test command
 
@@ -75,6 +75,10 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuz
 
 `make ci` runs the stages `test`, `mutants`, `coverage`, `lint`, `elab` and `formal` in one make, so every build, test and proof of every stage draws from the same `CI_JOBS` job slots and no core waits for a stage to end. The C++ compiles of the top-level builds and the mutant runs take their slots from make as well. The stages start in that order, which puts the 16-SM build first, because it and its tests are the longest chain. `CI_JOBS` is one per core, but no more than one per 3 GB of memory, because a 16-SM lint or elaboration takes about 3 GB and each C++ compile job of the 16-SM testbench about 1.5 GB. On a machine with 2 cores it is 2. Each stage prints its wall time and the CPU time (user and system) of everything it ran, each build its CPU time, and each top-level test and mutant row the CPU seconds of its run at the end of its `PASS` or `FAIL` line.
 
+Every Verilator C++ compile goes through ccache when it is installed, with the cache in `build/ccache`, so a clean clone starts with an empty cache and `make clean` empties it. Make calls below the first, those in the mutant copies among them, use the first call's cache. Within one CI run the cache saves the Verilator runtime library (about 18 CPU seconds), which is compiled once for each set of compile flags instead of once per build. The generated files of the mutant copies do not hit, because the selector package of a copy changes every file that Verilator writes. A build repeated after its folder is removed hits in full (the cluster-barrier testbench took 75 s cold and 7 s from the cache). You can switch the cache off with `OBJCACHE=`.
+
+Verilator inlines the top-level test tasks at every call, and the root files that define nothing but their coroutines are about 25 MB of the 64 MB of C++ of a 4-SM build. The build finds those files in Verilator's output and compiles them at `OPT_SLOW` (-O0) with the constructors, while the RTL stays at -O1. Measured side by side, this cut the 4-SM build from 600 to 426 CPU seconds, and its 65 tests took 392 CPU seconds against 395 before. Keeping the tasks out of line with `/*verilator no_inline_task*/` is not possible in Verilator 5.052, which refuses it (IMPURE) for every task that reads a testbench signal, and every test task does.
+
 The coverage build is the 4-SM, 64 KiB configuration of the matrix with the same test list, so in `make ci` its results count as that configuration's tests, and the test stage builds and runs the other four configurations only. A test that fails in the coverage build prints `FAIL` with its name and fails `make coverage`. Plain `make test` still runs all five builds. The targets run one job at a time unless you give `-j`, for example `make -j8 coverage`.
 
 The top-level matrix runs every test of `dv/tests/cases/top_tests.txt` on the 2-, 4-, 7- and 8-SM builds. The 16-SM build runs the throughput measurements (`alltoall`, `permutation`, `share`), `latency`, `random`, the litmus shapes (`order_mp`, `order_sb`, `order_iriw`, `order_cbar`, `order_txbar`), `cbar_latency`, `mcast16k` and `copy_bandwidth`. To run a few tests of one build, name them, for example `make test-top TOP_CONFIGS=4sm_64k TOP_ONLY=random,sizes`.
@@ -86,15 +90,15 @@ A mutant row names a make call, or `eqy` for an equivalence proof whose settings
     python3 scripts/mutants.py draw --unit scope --count 4 \
       --test "test-top CLUSTER_SMS=4 SMEM_KIB=64 TOP_ONLY=fences" rtl/imd_scope.sv
 
-The table gives the cost of the expensive jobs in CPU seconds (user and system), each measured alone on this tree with one compile job. Every figure was taken while other builds loaded the machine, so the wall times were two to four times the CPU times and are left out. The rows marked as from the previous release were not measured again, among them every 16-SM job, and two of them give wall times.
+The table gives the cost of the expensive jobs in CPU seconds (user and system), measured on this tree with one job at a time, or with two where a row says so. Every figure was taken while other builds loaded the machine, so the wall times were two to four times the CPU times and are left out. The rows marked as from the previous release were not measured again, among them every 16-SM job, and two of them give wall times.
 
 | Job | Make target | CPU time | Peak memory |
 |---|---|---|---|
-| Top-level testbench build, 4 SMs | `make test-top` | 599 s | 2.3 GB |
-| The 65 tests of the 4-SM build | `make test-top` | 541 s | |
-| `order_sb`, `order_mp`, `order_cbar` and `order_txbar` at 4 SMs, each | `make test-top` | 64 to 77 s | |
+| Top-level testbench build, 4 SMs | `make test-top` | 426 s | 2.3 GB |
+| The 65 tests of the 4-SM build | `make test-top` | 392 s | |
+| `order_sb`, `order_mp`, `order_cbar` and `order_txbar` at 4 SMs, each | `make test-top` | 46 to 54 s | |
 | `alltoall`, `share` and `copy_bandwidth` at 16 SMs (previous release) | `make test-top` | 90, 60 and 83 s | |
-| Coverage build, 4 SMs | `make coverage` | 790 s | |
+| Coverage build, 4 SMs | `make coverage` | 485 s | |
 | The 65 tests of the coverage build | `make coverage` | 710 s | |
 | Router testbench, build and run | `make test-router` | 142 and 58 s | 1.1 GB |
 | Control testbench, build and run | `make test-ctrl` | 231 s | |
@@ -106,12 +110,15 @@ The table gives the cost of the expensive jobs in CPU seconds (user and system),
 | Target testbench, both builds and runs (previous release) | `make test-target` | 287 s | 0.9 GB |
 | Formal proofs and their fault checks, two jobs (wall time) | `make formal` | 287 s | |
 | Elaboration of 4 SMs with 64 KiB | `make elab-4sm_64k` | 144 s | 0.9 GB |
-| Mutants, 4-SM shared build and its baseline of 25 tests | `make mutants` | 902 s | |
-| Mutants, a killed 4-SM row | `make mutants` | 0.6 to 56 s | |
-| Mutants, a surviving 4-SM row (M19, M20) | `make mutants` | 65 to 70 s | |
-| Mutants, control build and baseline, then each row | `make mutants` | 231 s, then 47 to 58 s | |
-| Mutants, router build and baseline, then each row | `make mutants` | 175 s, then 0.1 to 41 s | |
-| Mutants, eqy proofs of M12 and M14 | `make mutants` | 155 and 20 s | |
+| Mutants, the whole stage with two jobs (1,488 s wall) | `make ci CI_STAGES=mutants CI_JOBS=2` | 2,687 s | |
+| Mutants, 4-SM shared build and its baseline of 25 tests | `make mutants` | 802 s | |
+| Mutants, a killed 4-SM row | `make mutants` | 0.5 to 51 s | |
+| Mutants, a surviving 4-SM row (M17, M19, M20) | `make mutants` | 91, 65 and 63 s | |
+| Mutants, control build and baseline, then each row | `make mutants` | 169 s, then 42 to 59 s | |
+| Mutants, target build and baseline, then each row | `make mutants` | 166 s, then 0.9 to 165 s | |
+| Mutants, router build and baseline, then each row | `make mutants` | 164 s, then 0.1 to 36 s | |
+| Mutants, cluster-barrier build and baseline | `make mutants` | 81 s | |
+| Mutants, eqy proofs of M12, M14 and M03 | `make mutants` | 192, 22 and 7 s | |
 
 The 16-SM design simulates at about 340 cycles per CPU second, most of it in the nodes' own logic, so the 16-SM build runs only the tests that need sixteen SMs.
 
@@ -213,6 +220,6 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 - The request router misses 1.875 ns. Timed with a 16-bit flit, its allocation path through a multicast stage's held outputs, the arbiters and the fork has -341 ps of setup slack before placement, and it must be split before layout. It had -610 ps before the room registers. The response router (one channel, no multicast) has +654 ps on the same kind of run.
 - `make pnr` has laid out only the cluster barrier and the scope unit, and both pass. The control unit's layout stops in clock-tree synthesis on hold (-142 ps at `u_errlog.node_extra_q[32]`, 2,323 endpoints). The worst endpoint is a register loaded straight from the `err_i` port, which suggests that the 40 ps minimum input delay does not cover the clock tree's insertion delay, but the path has not been traced. The other units have no layout in this release (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone. The request agent's reassembler (64,615 cells) and the request router's own module (about 156,000) are past that size even alone. The target's synthesis at 4 SMs did not finish.
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
-- CI (`make ci`) aims at 30 minutes on 8 cores and 90 minutes on 2 cores, and misses both. The previous full run took about 360 CPU-minutes. Running the 4-SM tests only in the coverage build, stopping each mutant row at its first kill, sharing the build of M17 and compiling the router testbench at -O0 save about 45 CPU-minutes of that (the table above), which leaves about 40 minutes on 8 cores and well over two hours on 2 cores. `make ci` has not been run whole since these changes, and the 16-SM build and tests, the largest part that is left, were not measured again. The four other top-level builds take about 10 CPU-minutes each, and the litmus tests `order_sb`, `order_mp`, `order_cbar` and `order_txbar` over a minute each at 4 SMs, on three builds and the coverage build.
+- CI (`make ci`) aims at 30 minutes on 8 cores and 90 minutes on 2 cores. From the table, the stages add up to about 160 to 200 CPU-minutes, so a 2-core machine needs about 90 to 100 minutes and likely misses its aim, while 8 cores should finish in 25 to 30 minutes. The estimate takes the 2-, 7- and 8-SM builds to be cut like the 4-SM build. The 16-SM build and tests, the default-build lint and the default-build elaboration were not measured in this release, and the estimate counts them at 35 to 45 CPU-minutes together. The mutant stage was run alone with two jobs and ended as `dv/known_failures.txt` expects, but `make ci` has not been run whole since the first-kill and shared-build changes. The litmus tests `order_sb`, `order_mp`, `order_cbar` and `order_txbar` take about 50 CPU seconds each at 4 SMs, on three builds and the coverage build.
 - `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). The figures above were taken before `watchdog_limits`, `copy_poison`, `release_mixed_wait`, `txbar_copy_wake` and `txbar_flip_park` were added, and the coverage target was not run again with them or with their new cover points.
 - Mutants: 30 rows were drawn, and M02 has left the table because its line is gone. M17, M19 and M20 survive (`dv/known_failures.txt` gives each reason). M07 and M18 were run on other copies of their text until the rows got anchors, and on the lines they were drawn on they are killed by `sizes` (through the node's flit-counter assertion) and `scope_cbar`. M15 is killed by the posted-failure test added to its row. M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy, and the rest are killed (`make mutants`).
