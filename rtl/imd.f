@@ -32,6 +32,8 @@ rtl/imd_atomic.sv
 rtl/imd_target_arb.sv
 rtl/imd_target_bulk.sv
 rtl/imd_target_flit.sv
+rtl/imd_target_warp_load.sv
+rtl/imd_target_warp_bank.sv
 rtl/imd_target_warp.sv
 rtl/imd_slot_ring.sv
 rtl/imd_target_lrsp.sv

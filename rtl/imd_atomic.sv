@@ -1,5 +1,6 @@
 // Atomic read-modify-write pipeline
 
+(* keep_hierarchy *)
 module imd_atomic
   import imd_pkg::*;
   import imd_target_pkg::*;

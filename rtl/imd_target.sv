@@ -282,6 +282,7 @@ module imd_target
   assign channel_pop[ChannelBulk] = flit_pop[BulkQueue];
 
   for (genvar source = 0; source < RspSources; source++) begin : g_flit
+    (* keep_hierarchy *)
     imd_target_flit #(
         .Cfg(Cfg),
         .req_flit_t(req_flit_t),
@@ -330,6 +331,7 @@ module imd_target
   // Response slots for ordered and own-rank flits
   for (genvar source = 0; source < RspSources; source++) begin : g_rsp
     if (source == BulkQueue) begin : g_acks
+      (* keep_hierarchy *)
       imd_target_bulk #(
           .rsp_flit_t(rsp_flit_t)
       ) u_bulk (
@@ -442,6 +444,7 @@ module imd_target
   );
 
   // Barrier waits and wakes
+  (* keep_hierarchy *)
   imd_txbar #(
       .Cfg(Cfg),
       .issue_cmd_t(issue_cmd_t),

@@ -1,5 +1,6 @@
 // Target bank arbiter
 
+(* keep_hierarchy *)
 module imd_target_arb
   import imd_pkg::*;
   import imd_target_pkg::*;

@@ -1,5 +1,6 @@
 // Target memory banks
 
+(* keep_hierarchy *)
 module imd_target_banks
   import imd_pkg::*;
   import imd_target_pkg::*;

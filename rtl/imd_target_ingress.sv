@@ -1,5 +1,6 @@
 // Target ingress queues
 
+(* keep_hierarchy *)
 module imd_target_ingress
   import imd_pkg::*;
   import imd_target_pkg::*;

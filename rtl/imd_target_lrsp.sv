@@ -1,5 +1,6 @@
 // Target local port responses
 
+(* keep_hierarchy *)
 module imd_target_lrsp
   import imd_pkg::*;
   import imd_target_pkg::*;

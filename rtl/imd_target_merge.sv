@@ -1,5 +1,6 @@
 // Target response merge
 
+(* keep_hierarchy *)
 module imd_target_merge #(
     parameter type         rsp_flit_t = imd_pkg::rsp_flit_t,
     parameter int unsigned Sources    = 3

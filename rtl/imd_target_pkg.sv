@@ -113,4 +113,24 @@ package imd_target_pkg;
     LocalWait = 2'd2
   } local_kind_e;
 
+  // Isolate the lowest set lane with a prefix OR of logarithmic depth
+  function automatic logic [Lanes-1:0] lowest_lane(logic [Lanes-1:0] request);
+    logic [Lanes-1:0] below;
+    below = request << 1;
+    for (int shift = 1; shift < Lanes; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return request & ~below;
+  endfunction
+
+  // Encode a one-hot lane
+  function automatic logic [LaneW-1:0] lane_index(logic [Lanes-1:0] onehot);
+    logic [LaneW-1:0] index;
+    index = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      index = index | (onehot[lane] ? LaneW'(lane) : '0);
+    end
+    return index;
+  endfunction
+
 endpackage

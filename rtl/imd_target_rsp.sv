@@ -1,5 +1,6 @@
 // Target response slots for one flit queue
 
+(* keep_hierarchy *)
 module imd_target_rsp
   import imd_pkg::*;
   import imd_target_pkg::*;

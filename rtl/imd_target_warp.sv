@@ -1,5 +1,6 @@
 // Target local warp head
 
+(* keep_hierarchy *)
 module imd_target_warp
   import imd_pkg::*;
   import imd_target_pkg::*;
@@ -44,113 +45,64 @@ module imd_target_warp
     output logic                              busy_o
 );
 
-  localparam int unsigned Words = Cfg.smem_kib * 256;
-
   typedef logic [Lanes-1:0] lanes_t;
 
   // Head register
-  logic                                    head_valid;
-  logic                                    head_write;
-  lanes_t                                  head_active;
-  lanes_t                                  pending;
-  lanes_t                                  held;
-  lanes_t                                  eligible;
-  lanes_t                                  partial;
-  logic       [Lanes-1:0][WordOffsetW-1:0] head_word;
-  logic       [Lanes-1:0][            3:0] head_byte_en;
-  logic       [Lanes-1:0][           31:0] head_data;
-  logic       [Lanes-1:0][      LaneW-1:0] leader_lane;
-  logic       [SlotW-1:0]                  head_slot;
-  err_event_t                              range_event;
+  logic                                          head_valid;
+  logic                                          head_write;
+  lanes_t                                        head_active;
+  lanes_t                                        pending;
+  lanes_t                                        held;
+  lanes_t                                        eligible;
+  lanes_t                                        partial;
+  logic       [      Lanes-1:0][WordOffsetW-1:0] head_word;
+  logic       [      Lanes-1:0][            3:0] head_byte_en;
+  logic       [      Lanes-1:0][           31:0] head_data;
+  logic       [      Lanes-1:0][      LaneW-1:0] leader_lane;
+  logic       [      SlotW-1:0]                  head_slot;
+  err_event_t                                    range_event;
 
   // Load decode
-  lanes_t                                  in_range;
-  lanes_t                                  usable;
-  lanes_t                                  duplicate;
-  logic       [Lanes-1:0][      LaneW-1:0] load_leader;
-  lanes_t                                  load_partial;
-  lanes_t                                  load_pending;
-  logic       [Lanes-1:0][      Lanes-1:0] same_word;
-  lanes_t     [      3:0]                  byte_writers;
-  lanes_t     [      3:0]                  last_writer;
-  logic       [Lanes-1:0][            3:0] merged_byte_en;
-  logic       [Lanes-1:0][           31:0] merged_data;
+  lanes_t                                        usable;
+  logic       [      Lanes-1:0][      LaneW-1:0] load_leader;
+  lanes_t                                        load_partial;
+  lanes_t                                        load_pending;
+  logic       [      Lanes-1:0][            3:0] merged_byte_en;
+  logic       [      Lanes-1:0][           31:0] merged_data;
+  logic       [WordOffsetW-1:0]                  range_word;
 
   // Per-cycle wave
-  logic       [Banks-1:0][      Lanes-1:0] on_bank;
-  logic       [Banks-1:0][      Lanes-1:0] first_on_bank;
-  lanes_t                                  leaders;
-  lanes_t                                  plain_lanes;
-  lanes_t                                  merge_leaders;
-  lanes_t                                  merge_onehot;
-  logic       [LaneW-1:0]                  merge_lane;
-  lanes_t                                  granted;
-  lanes_t                                  pending_next;
-  logic       [Banks-1:0][           31:0] bank_data;
+  logic       [      Banks-1:0][      Lanes-1:0] on_bank;
+  logic       [      Banks-1:0][      Lanes-1:0] first_on_bank;
+  lanes_t                                        leaders;
+  lanes_t                                        plain_lanes;
+  lanes_t                                        merge_leaders;
+  lanes_t                                        merge_onehot;
+  logic       [WordOffsetW-1:0]                  merge_word;
+  logic       [            3:0]                  merge_byte_en;
+  logic       [           31:0]                  merge_data;
+  lanes_t                                        granted;
+  lanes_t                                        pending_next;
+  logic       [      Lanes-1:0][       RowW-1:0] head_row;
 
-  // Check lanes and find lanes whose word an earlier lane also accesses
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      in_range[lane] = int'(req_i.word[lane]) < Words;
-      usable[lane] = req_i.active[lane] && in_range[lane]
-                     && (!req_i.write || req_i.byte_en[lane] != '0);
-    end
-    for (int lane = 0; lane < Lanes; lane++) begin
-      for (int other = 0; other < Lanes; other++) begin
-        same_word[lane][other] = usable[other] && req_i.word[other] == req_i.word[lane];
-      end
-    end
-    for (int lane = 0; lane < Lanes; lane++) begin
-      duplicate[lane]   = 1'b0;
-      load_leader[lane] = LaneW'(lane);
-      for (int other = Lanes - 1; other >= 0; other--) begin
-        if (other < lane && usable[lane] && same_word[lane][other]) begin
-          duplicate[lane]   = 1'b1;
-          load_leader[lane] = LaneW'(other);
-        end
-      end
-    end
-  end
-
-  // Mark the highest lane writing each byte of its word
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      for (int index = 0; index < 4; index++) begin
-        byte_writers[index][lane] = req_i.byte_en[lane][index];
-      end
-    end
-    for (int lane = 0; lane < Lanes; lane++) begin
-      for (int index = 0; index < 4; index++) begin
-        lanes_t writers;
-        writers = same_word[lane] & byte_writers[index];
-        last_writer[index][lane] = usable[lane] && byte_writers[index][lane]
-                                   && ((writers >> lane) >> 1) == '0;
-      end
-    end
-  end
-
-  // Merge the lanes of a write that meet on one word, so the word takes one bank access
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_merge
-    always_comb begin
-      merged_data[lane] = '0;
-      for (int index = 0; index < 4; index++) begin
-        lanes_t sources;
-        sources = same_word[lane] & last_writer[index];
-        merged_byte_en[lane][index] = sources != '0;
-        for (int other = 0; other < Lanes; other++) begin
-          if (sources[other]) begin
-            merged_data[lane][8*index+:8] |= req_i.data[other][8*index+:8];
-          end
-        end
-      end
-    end
-
-    assign load_partial[lane] = req_i.write && merged_byte_en[lane] != 4'hf;
-  end
+  imd_target_warp_load #(
+      .Cfg(Cfg),
+      .lmem_req_t(lmem_req_t)
+  ) u_load (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_i(req_i),
+      .usable_o(usable),
+      .range_o(load_range_o),
+      .range_word_o(range_word),
+      .pending_o(load_pending),
+      .leader_o(load_leader),
+      .partial_o(load_partial),
+      .byte_en_o(merged_byte_en),
+      .data_o(merged_data)
+  );
 
   // Lanes on one word share one access, the lowest lane leading
-  assign load_pending  = usable & ~duplicate;
-  assign load_range_o  = req_i.active & ~in_range;
   assign load_wait_o   = req_i.write ? load_pending & load_partial : usable;
   assign load_leader_o = load_leader;
 
@@ -168,11 +120,7 @@ module imd_target_warp
           range_event.valid  <= 1'b1;
           range_event.kind   <= ErrRange;
           range_event.source <= node_id_i;
-          for (int lane = Lanes - 1; lane >= 0; lane--) begin
-            if (load_range_o[lane]) begin
-              range_event.offset <= OffsetW'({req_i.word[lane], 2'b00});
-            end
-          end
+          range_event.offset <= OffsetW'({range_word, 2'b00});
         end
       end else begin
         head_valid <= head_valid && !retire_o;
@@ -216,14 +164,34 @@ module imd_target_warp
 
   assign eligible = pending & ~held;
 
+  // A partial-word leader goes to the atomic pipeline and leaves its bank idle here
+  assign plain_lanes = head_write ? ~partial : '1;
+
   // Pick the lowest eligible lane on every bank
   always_comb begin
-    for (int bank = 0; bank < Banks; bank++) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      head_row[lane] = RowW'(head_word[lane] >> BankW);
+      for (int bank = 0; bank < Banks; bank++) begin
         on_bank[bank][lane] = eligible[lane] && int'(head_word[lane][BankW-1:0]) == bank;
       end
-      first_on_bank[bank] = on_bank[bank] & ~(on_bank[bank] - 1'b1);
     end
+  end
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    imd_target_warp_bank #(
+        .Cfg(Cfg)
+    ) u_pick (
+        .clk(clk),
+        .rst_n(rst_n),
+        .eligible_i(on_bank[bank]),
+        .plain_lanes_i(plain_lanes),
+        .rows_i(head_row),
+        .data_i(head_data),
+        .first_o(first_on_bank[bank]),
+        .plain_o(plain_banks_o[bank]),
+        .row_o(rows_o[bank]),
+        .code_o(write_code_o[bank])
+    );
   end
 
   always_comb begin
@@ -233,47 +201,20 @@ module imd_target_warp
     end
   end
 
-  // A partial-word leader goes to the atomic pipeline and leaves its bank idle here
-  assign plain_lanes   = head_write ? ~partial : '1;
   assign merge_leaders = leaders & partial & {Lanes{head_write}};
-
-  always_comb begin
-    for (int bank = 0; bank < Banks; bank++) begin
-      plain_banks_o[bank] = |(first_on_bank[bank] & plain_lanes);
-      rows_o[bank] = '0;
-      bank_data[bank] = '0;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (first_on_bank[bank][lane]) begin
-          rows_o[bank]    = rows_o[bank] | RowW'(head_word[lane] >> BankW);
-          bank_data[bank] = bank_data[bank] | head_data[lane];
-        end
-      end
-    end
-  end
-
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_encode
-    if (Cfg.ecc) begin : g_ecc
-      logic [EccWordW-1:0] code;
-      imd_secded_enc u_encode (
-          .data_i(bank_data[bank]),
-          .code_o(code)
-      );
-      assign write_code_o[bank] = CodeW'(code);
-    end else begin : g_plain
-      assign write_code_o[bank] = CodeW'(bank_data[bank]);
-    end
-  end
 
   assign plain_write_o = head_write;
 
   // Offer the lowest partial leader as a merge
   always_comb begin
-    merge_onehot = merge_leaders & ~(merge_leaders - 1'b1);
-    merge_lane   = '0;
-    for (int lane = Lanes - 1; lane >= 0; lane--) begin
-      if (merge_leaders[lane]) begin
-        merge_lane = LaneW'(lane);
-      end
+    merge_onehot  = lowest_lane(merge_leaders);
+    merge_word    = '0;
+    merge_byte_en = '0;
+    merge_data    = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      merge_word    = merge_word | (merge_onehot[lane] ? head_word[lane] : '0);
+      merge_byte_en = merge_byte_en | (merge_onehot[lane] ? head_byte_en[lane] : '0);
+      merge_data    = merge_data | (merge_onehot[lane] ? head_data[lane] : '0);
     end
   end
 
@@ -281,14 +222,14 @@ module imd_target_warp
     op_o         = '0;
     op_o.kind    = AopMerge;
     op_o.amo     = AmoAdd;
-    op_o.pair    = PairW'(head_word[merge_lane] >> 1);
-    op_o.words   = head_word[merge_lane][0] ? 2'b10 : 2'b01;
-    op_o.operand = {32'h0, head_data[merge_lane]};
-    op_o.byte_en = head_byte_en[merge_lane];
+    op_o.pair    = PairW'(merge_word >> 1);
+    op_o.words   = merge_word[0] ? 2'b10 : 2'b01;
+    op_o.operand = {32'h0, merge_data};
+    op_o.byte_en = merge_byte_en;
     op_o.source  = SrcLocal;
     op_o.sm      = node_id_i;
     op_o.slot    = head_slot;
-    op_o.lane    = merge_lane;
+    op_o.lane    = lane_index(merge_onehot);
   end
 
   assign op_valid_o = head_valid && (merge_leaders != '0);
