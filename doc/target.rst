@@ -34,8 +34,15 @@ The target is split into these modules.
        atomic-pipeline operations and retirement. Used for the ordered
        queue, the bulk queue and own-rank flits
    * - ``imd_target_warp``
-     - Head of the local queue for local-port warps: lane checks, read
-       sharing and waves
+     - Head of the local queue for local-port warps: read sharing, the
+       same-address hold and waves
+   * - ``imd_target_warp_load``
+     - Decode of a warp as it is loaded: lane checks, one word compare
+       per pair of lanes, the leader of each word and the byte merge of
+       writes
+   * - ``imd_target_warp_bank``
+     - The lowest eligible lane of one bank in a wave, with its row and
+       encoded write data
    * - ``imd_target_arb``
      - Per-bank grants, the remote share and the choice of the one
        operation that enters the atomic pipeline
@@ -568,6 +575,48 @@ remote flit, with local warps reading every bank in every cycle.
      - 36 cycles
      - 36 cycles
 
+Synthesis
+=========
+
+``make synth-target`` synthesizes the target of the default build on
+ASAP7 with the flow settings that the README gives. Every submodule
+carries the ``keep_hierarchy`` attribute, on its module or on its
+instance in ``imd_target``, so that ABC maps each one on its own. Mapped
+as one flat module, the target never finished in ABC. The warp head is
+split further, because it held most of the target's logic: the load
+decode is one module, and the lane pick of each bank is one module per
+bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Kept module
+     - Instances at 32 banks
+   * - ``imd_target_ingress``, ``imd_target_arb``, ``imd_target_banks``,
+       ``imd_target_lrsp``, ``imd_target_merge``, ``imd_atomic``,
+       ``imd_txbar``, ``imd_target_bulk``, ``imd_target_warp``,
+       ``imd_target_warp_load``
+     - One each
+   * - ``imd_target_rsp``
+     - Two (ordered queue and own-rank flits)
+   * - ``imd_target_flit``
+     - Three (ordered, bulk and own-rank heads)
+   * - ``imd_target_warp_bank``
+     - One per bank
+
+Note that ABC sees the ports of a kept module as free inputs and outputs,
+so a path that crosses modules (a head's bank request through the arbiter
+to a bank port, for example) is optimized in pieces. OpenSTA times the
+whole netlist, so its report covers those paths.
+
+The load decode compares each pair of lanes once (496 word compares). The
+leader of each word, the lowest eligible lane of each bank and the lowest
+partial-word leader are one-hot picks with a prefix OR of logarithmic
+depth, and every selection by a one-hot pick is an AND-OR. The byte merge
+of a write is still a one-hot selection of up to 32 lanes for every byte
+of every leader, and it is most of the load decode.
+
 Known limitations
 =================
 
@@ -578,8 +627,12 @@ Known limitations
   corrects and reports it again.
 * The local queue serves one entry at a time, so a warp whose lanes lost
   banks to remote traffic leaves the other banks idle in its next wave.
-* Timing at 533 MHz has not been checked by synthesis. The likely long
-  paths are the warp head's per-bank lane selection into the grant chain
-  and the bank address multiplexers, the correct stage of the atomic
-  pipeline, and the write merge when a warp is loaded (a word compare of
-  every lane pair, then a 32-way selection per byte of every lane).
+* Timing at 533 MHz has not been measured for the whole target. The run
+  of ``make synth-target`` with the kept modules above mapped every module
+  but the load decode (``imd_target_warp_load``, about 116,000 generic
+  gates before mapping), which was still in ABC after 40 minutes on a
+  shared machine when the run was stopped. The likely long paths are a
+  head's bank request through the arbiter's grant chain to the bank
+  ports, the warp head's retirement into the load of the next local
+  entry, the correct stage of the atomic pipeline and its write-back
+  into the banks.
