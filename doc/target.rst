@@ -610,6 +610,100 @@ so a path that crosses modules (a head's bank request through the arbiter
 to a bank port, for example) is optimized in pieces. OpenSTA times the
 whole netlist, so its report covers those paths.
 
+With these settings the target maps to 322,637 cells, 22,344 flops and
+2,555,904 RAM bits in 32 bank macros (``make synth-target``). The table
+gives each submodule with its own children, and the worst slack of
+the paths that end in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 10 12 12 22
+
+   * - Instance
+     - Cells
+     - Flops
+     - RAM bits
+     - Worst setup slack (ps)
+     - Worst endpoint
+   * - ``u_warp`` (head, load decode, 32 bank picks)
+     - 101,950
+     - 1,946
+     - 0
+     - -2,374
+     - ``u_warp/pending[26]``
+   * - ``u_lrsp``
+     - 80,213
+     - 4,055
+     - 0
+     - -2,474
+     - ``u_lrsp/u_ring.retired[2]``
+   * - ``u_ingress``
+     - 48,946
+     - 9,264
+     - 0
+     - -2,396
+     - ``u_ingress/u_local_queue.count_o[0]``
+   * - ``u_banks``
+     - 13,499
+     - 525
+     - 2,555,904
+     - -2,828
+     - ``wd_in[1]`` of the bank 16 macro
+   * - ``u_atomic``
+     - 12,010
+     - 854
+     - 0
+     - -1,555
+     - ``u_atomic/correct_fp``
+   * - ``g_rsp[0].g_slots.u_slots`` (ordered)
+     - 11,142
+     - 1,328
+     - 0
+     - -2,273
+     - ``data[912]``
+   * - ``g_rsp[2].g_slots.u_slots`` (own-rank)
+     - 10,375
+     - 1,328
+     - 0
+     - -2,586
+     - ``data[1020]``
+   * - ``u_txbar``
+     - 8,999
+     - 1,395
+     - 0
+     - -2,229
+     - ``u_txbar/head_warp[0]``
+   * - ``g_flit[0..2].u_head`` (each)
+     - 5,491 to 5,553
+     - 378 to 381
+     - 0
+     - -1,981 to -2,300
+     - ``head_plain``, ``head_bytes``, ``head_ops``
+   * - ``u_arb``
+     - 4,420
+     - 19
+     - 0
+     - -2,675
+     - ``u_arb/deficit[7]``
+   * - ``g_rsp[1].g_acks.u_bulk``
+     - 3,032
+     - 412
+     - 0
+     - -2,024
+     - ``copy_status[122]``
+   * - ``u_merge``
+     - 754
+     - 7
+     - 0
+     - +1,209
+     - ``u_merge/u_arb.last_q[2]``
+   * - ``imd_target`` itself (bank ports, scrub queue, error report)
+     - 10,802
+     - 74
+     - 0
+     - +741
+     - ``wait_start_o[18]``
+
 The load decode compares each pair of lanes once (496 word compares). The
 leader of each word, the lowest eligible lane of each bank and the lowest
 partial-word leader are one-hot picks with a prefix OR of logarithmic
@@ -627,12 +721,10 @@ Known limitations
   corrects and reports it again.
 * The local queue serves one entry at a time, so a warp whose lanes lost
   banks to remote traffic leaves the other banks idle in its next wave.
-* Timing at 533 MHz has not been measured for the whole target. The run
-  of ``make synth-target`` with the kept modules above mapped every module
-  but the load decode (``imd_target_warp_load``, about 116,000 generic
-  gates before mapping), which was still in ABC after 40 minutes on a
-  shared machine when the run was stopped. The likely long paths are a
-  head's bank request through the arbiter's grant chain to the bank
-  ports, the warp head's retirement into the load of the next local
-  entry, the correct stage of the atomic pipeline and its write-back
-  into the banks.
+* The target misses 533 MHz by 2,828 ps before placement
+  (``make synth-target``). The worst path starts at the correct stage of
+  the atomic pipeline, runs through the warp head's same-address hold,
+  bank pick and merge offer, then through the arbiter's choice of the
+  operation and its grant chain, and ends at a bank macro. The heads'
+  requests must be registered ahead of the arbiter, or the grant
+  registered ahead of the bank ports, to cut this chain.

@@ -157,17 +157,17 @@ The SDC sets the clock and gives every port other than the clock a maximum delay
 | Multicast stage (`imd_mcast`, 16 ports) | 30,525 | 6,720 | 0 | +766 ps | `first_i[93]` to `load_o[13]` |
 | Cluster barrier (`imd_cbar`) | 2,222 | 112 | 0 | +1,147 ps | `node_cfg_i[616]` to `group_q[24]` |
 | Control (`imd_ctrl`) | 20,441 | 4,089 | 0 | +505 ps | `u_errlog/node_extra_q[4]` to `u_errlog/node_ce_count_q[8]` |
-| Target with the atomic unit (`imd_target`) | not finished | | | | |
+| Target with the atomic unit (`imd_target`) | 322,637 | 22,344 | 2,555,904 | −2,828 ps | `u_atomic/correct_stage_o[16]` to `u_banks/g_bank[16].u_sram.g_row[0].g_column[0].u_macro` |
 | Request router (`imd_router`, 16 ports, 2 channels, multicast) | not finished | | | | |
 
-Every figure is from `make synth` (one unit with `make synth-UNIT`). The response router ran with the flattening setting above. The request agent, scope unit, transaction barriers, bulk engine, multicast stage and cluster barrier ran before that setting was added, and the control unit in the previous release, before the error log's extra counts grew from four to six bits. The target's run mapped each submodule on its own and was stopped while ABC was still mapping the warp head's load decode (`imd_target_warp_load`), its last large module, after 40 minutes on a shared machine. The request router was not run again after the output buffers moved into RAM. Neither has figures in this release. In the request agent, the coalescer holds 76,341 cells (12,685 flops, most of them the lane images), the gather stage 43,700, the reassembler 64,869 (its 4 kbit assembly register and lane extraction), and the tracker 8,726. Placement and routing (`make pnr`) have not been run.
+Every figure is from `make synth` (one unit with `make synth-UNIT`). The response router ran with the flattening setting above. The request agent, scope unit, transaction barriers, bulk engine, multicast stage and cluster barrier ran before that setting was added, and the control unit in the previous release, before the error log's extra counts grew from four to six bits. The target's run mapped each submodule on its own and took 112 minutes on a shared machine, most of it in ABC on the warp head's load decode (`imd_target_warp_load`). Its worst path runs from the atomic pipeline's correct stage through the warp head's same-address hold, bank pick and merge offer into the arbiter's choice and grant chain and on to a bank macro, and the target document lists its submodules. The request router was not run again after the output buffers moved into RAM, so it has no figures in this release. In the request agent, the coalescer holds 76,341 cells (12,685 flops, most of them the lane images), the gather stage 43,700, the reassembler 64,869 (its 4 kbit assembly register and lane extraction), and the tracker 8,726. Placement and routing (`make pnr`) have not been run.
 
 ## Known issues
 
 Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
 - A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
-- `make synth` has no figures for the target (its warp load decode did not finish in ABC) and the request router, and the figures it has were not all taken with the same settings (see above). The response router's worst path has +64 ps before placement, which wires will likely take. `make pnr` has not been run.
+- The target misses 533 MHz by 2,828 ps before placement (`make synth-target`), on the combinational chain from a head's same-address hold through the arbiter to the bank ports, and needs that chain cut by registers. `make synth` has no figures for the request router, and the figures it has were not all taken with the same settings (see above). The response router's worst path has +64 ps before placement, which wires will likely take. `make pnr` has not been run.
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
 - CI (`make ci`) aims at 30 minutes and takes longer. The last full run on this machine, shared with other builds, spent 54 minutes in its test and coverage stage before the mutants, because the 16-SM tests simulate at about 340 cycles per CPU second and the test stage runs half as many jobs as there are cores.
 - `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). No top-level test writes the watchdog limits, copies a poisoned source word, or sends a release while a release of another scope waits.
