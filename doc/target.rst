@@ -35,8 +35,15 @@ The target is split into these modules.
        the register of the waiting barrier update. Used for the ordered
        queue, the bulk queue and own-rank flits
    * - ``imd_target_warp``
-     - Head of the local queue for local-port warps: lane checks, read
-       sharing and waves
+     - Head of the local queue for local-port warps: read sharing, the
+       same-address hold and waves
+   * - ``imd_target_warp_load``
+     - Decode of a warp as it is loaded: lane checks, one word compare
+       per pair of lanes, the leader of each word and the byte merge of
+       writes
+   * - ``imd_target_warp_bank``
+     - The lowest eligible lane of one bank in a wave, with its row and
+       encoded write data
    * - ``imd_target_arb``
      - Per-bank grants, the remote share and the choice of the one
        operation that enters the atomic pipeline
@@ -692,6 +699,142 @@ remote flit, with local warps reading every bank in every cycle.
      - 72 cycles (94.4 %)
      - 86 cycles (79.1 %)
 
+Synthesis
+=========
+
+``make synth-target`` synthesizes the target of the default build on
+ASAP7 with the flow settings that the README gives. Every submodule
+carries the ``keep_hierarchy`` attribute, on its module or on its
+instance in ``imd_target``, so that ABC maps each one on its own. Mapped
+as one flat module, the target never finished in ABC. The warp head is
+split further, because it held most of the target's logic: the load
+decode is one module, and the lane pick of each bank is one module per
+bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Kept module
+     - Instances at 32 banks
+   * - ``imd_target_ingress``, ``imd_target_arb``, ``imd_target_banks``,
+       ``imd_target_lrsp``, ``imd_target_merge``, ``imd_atomic``,
+       ``imd_txbar``, ``imd_target_bulk``, ``imd_target_warp``,
+       ``imd_target_warp_load``
+     - One each
+   * - ``imd_target_rsp``
+     - Two (ordered queue and own-rank flits)
+   * - ``imd_target_flit``
+     - Three (ordered, bulk and own-rank heads)
+   * - ``imd_target_warp_bank``
+     - One per bank
+
+Note that ABC sees the ports of a kept module as free inputs and outputs,
+so a path that crosses modules (a head's bank request through the arbiter
+to a bank port, for example) is optimized in pieces. OpenSTA times the
+whole netlist, so its report covers those paths.
+
+With these settings the target maps to 322,637 cells, 22,344 flops and
+2,555,904 RAM bits in 32 bank macros (``make synth-target``). The table
+gives each submodule with its own children, and the worst slack of
+the paths that end in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 10 12 12 22
+
+   * - Instance
+     - Cells
+     - Flops
+     - RAM bits
+     - Worst setup slack (ps)
+     - Worst endpoint
+   * - ``u_warp`` (head, load decode, 32 bank picks)
+     - 101,950
+     - 1,946
+     - 0
+     - -2,374
+     - ``u_warp/pending[26]``
+   * - ``u_lrsp``
+     - 80,213
+     - 4,055
+     - 0
+     - -2,474
+     - ``u_lrsp/u_ring.retired[2]``
+   * - ``u_ingress``
+     - 48,946
+     - 9,264
+     - 0
+     - -2,396
+     - ``u_ingress/u_local_queue.count_o[0]``
+   * - ``u_banks``
+     - 13,499
+     - 525
+     - 2,555,904
+     - -2,828
+     - ``wd_in[1]`` of the bank 16 macro
+   * - ``u_atomic``
+     - 12,010
+     - 854
+     - 0
+     - -1,555
+     - ``u_atomic/correct_fp``
+   * - ``g_rsp[0].g_slots.u_slots`` (ordered)
+     - 11,142
+     - 1,328
+     - 0
+     - -2,273
+     - ``data[912]``
+   * - ``g_rsp[2].g_slots.u_slots`` (own-rank)
+     - 10,375
+     - 1,328
+     - 0
+     - -2,586
+     - ``data[1020]``
+   * - ``u_txbar``
+     - 8,999
+     - 1,395
+     - 0
+     - -2,229
+     - ``u_txbar/head_warp[0]``
+   * - ``g_flit[0..2].u_head`` (each)
+     - 5,491 to 5,553
+     - 378 to 381
+     - 0
+     - -1,981 to -2,300
+     - ``head_plain``, ``head_bytes``, ``head_ops``
+   * - ``u_arb``
+     - 4,420
+     - 19
+     - 0
+     - -2,675
+     - ``u_arb/deficit[7]``
+   * - ``g_rsp[1].g_acks.u_bulk``
+     - 3,032
+     - 412
+     - 0
+     - -2,024
+     - ``copy_status[122]``
+   * - ``u_merge``
+     - 754
+     - 7
+     - 0
+     - +1,209
+     - ``u_merge/u_arb.last_q[2]``
+   * - ``imd_target`` itself (bank ports, scrub queue, error report)
+     - 10,802
+     - 74
+     - 0
+     - +741
+     - ``wait_start_o[18]``
+
+The load decode compares each pair of lanes once (496 word compares). The
+leader of each word, the lowest eligible lane of each bank and the lowest
+partial-word leader are one-hot picks with a prefix OR of logarithmic
+depth, and every selection by a one-hot pick is an AND-OR. The byte merge
+of a write is still a one-hot selection of up to 32 lanes for every byte
+of every leader, and it is most of the load decode.
+
 Known limitations
 =================
 
@@ -707,8 +850,10 @@ Known limitations
   write-back in every four cycles. Any slot for the update meets the data
   once, and a counted bulk stream runs at about 80 % of the uncounted
   one.
-* Timing at 533 MHz has not been checked by synthesis. The likely long
-  paths are the warp head's per-bank lane selection into the grant chain
-  and the bank address multiplexers, the correct stage of the atomic
-  pipeline, and the write merge when a warp is loaded (a word compare of
-  every lane pair, then a 32-way selection per byte of every lane).
+* The target misses 533 MHz by 2,828 ps before placement
+  (``make synth-target``). The worst path starts at the correct stage of
+  the atomic pipeline, runs through the warp head's same-address hold,
+  bank pick and merge offer, then through the arbiter's choice of the
+  operation and its grant chain, and ends at a bank macro. The heads'
+  requests must be registered ahead of the arbiter, or the grant
+  registered ahead of the bank ports, to cut this chain.

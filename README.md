@@ -166,7 +166,7 @@ The remote-share figure of the target alone and the models were not run again fo
 
 `make synth` runs the OpenROAD flow's synthesis on ASAP7 for the default build (16 SMs, 256 KiB, 32 banks, 64 trackers, every feature) and times each netlist at 533 MHz (1.875 ns) at the slow corner. You need the OpenROAD flow scripts, named by the environment variable `FLOW_HOME`. Every unit is synthesized as its own top level from the same `syn/config.mk` and `syn/imd.sdc`, because the whole 16-SM block would be millions of cells and the slang frontend emits one module per instance, so the node would be mapped sixteen times. The request and response routers are the 16-port `imd_router` with two channels and with one. The response router takes its flit type through `syn/imd_rsp_router.sv`, since a type parameter cannot be set from the flow. You can run one unit with `make synth-UNIT` (for example `make synth-target`). Outputs go to `build/syn`.
 
-Yosys reads the RTL with `read_slang` (`SYNTH_HDL_FRONTEND = slang`, `SYNTH_ARGS = -noabc`, so the flow's own ABC pass does the mapping). It keeps modules above 20,000 NAND2 areas (`SYNTH_MINIMUM_KEEP_SIZE`) and flattens the rest, because the slang frontend gives every instance its own module and each kept module costs one ABC start-up. The define `IMD_ASAP7_MACROS` switches the RAM wrappers to the platform macros. Each bank of `imd_sram_1rw` becomes one `fakeram7_2048x39`, the response slots and context queues behind `imd_sram_1r1w` become `fakeregfile_64x64` columns (`fakeregfile_128x64` at 128 trackers), and the input buffer of each router input and the two banks of each router output buffer become `fakeregfile_32x46` columns. Simulation and `make elab` use the wrappers' behavioural models, in which a read returns its word one cycle later and the output holds until the next read.
+Yosys reads the RTL with `read_slang` (`SYNTH_HDL_FRONTEND = slang`, `SYNTH_ARGS = -noabc`, so the flow's own ABC pass does the mapping). It keeps modules above 20,000 NAND2 areas (`SYNTH_MINIMUM_KEEP_SIZE`) and flattens the rest, because the slang frontend gives every instance its own module and each kept module costs one ABC start-up. The target's submodules carry the `keep_hierarchy` attribute and are kept whatever their size, because the target mapped flat never finished in ABC. The define `IMD_ASAP7_MACROS` switches the RAM wrappers to the platform macros. Each bank of `imd_sram_1rw` becomes one `fakeram7_2048x39`, the response slots and context queues behind `imd_sram_1r1w` become `fakeregfile_64x64` columns (`fakeregfile_128x64` at 128 trackers), and the two banks of each router output buffer become `fakeregfile_32x46` columns. Simulation and `make elab` use the wrappers' behavioural models, in which a read returns its word one cycle later and the output holds until the next read.
 
 The SDC sets the clock and gives every port other than the clock a maximum delay of 375 ps (20% of the period) and a minimum of 40 ps at the inputs and 0 ps at the outputs. Timing is OpenSTA on the synthesized netlist without wire parasitics. Recovery and removal checks are left out, because the reset net is unbuffered until placement, so the figures cover data pins only.
 
@@ -182,7 +182,7 @@ The SDC sets the clock and gives every port other than the clock a maximum delay
 | Multicast stage (`imd_mcast`, 16 ports) | 30,525 | 6,720 | 0 | +766 ps | `first_i[93]` to `load_o[13]` |
 | Cluster barrier (`imd_cbar`) | 2,222 | 112 | 0 | +1,147 ps | `node_cfg_i[616]` to `group_q[24]` |
 | Control (`imd_ctrl`) | 20,441 | 4,089 | 0 | +505 ps | `u_errlog/node_extra_q[4]` to `u_errlog/node_ce_count_q[8]` |
-| Target with the atomic unit (`imd_target`) | not finished | | | | |
+| Target with the atomic unit (`imd_target`) | 322,637 | 22,344 | 2,555,904 | −2,828 ps | `u_atomic/correct_stage_o[16]` to `u_banks/g_bank[16].u_sram.g_row[0].g_column[0].u_macro` |
 | Request router (`imd_router`, 16 ports, 2 channels, multicast) | not run | | | | |
 
 Every figure is from `make synth` (one unit with `make synth-UNIT`). The request agent, scope unit, transaction barriers, bulk engine, multicast stage and cluster barrier ran before that setting was added, and the control unit in the previous release, before the error log's extra counts grew from four to six bits. The target was still in ABC mapping when the run was stopped, so it has no figures in this release. Neither router has been synthesized since its input buffers moved into RAM. Before that, the response router mapped to 588,518 cells and 47,552 flops with +64 ps of slack, and the router's own document gives that breakdown and the slack of the new allocation logic, timed on 16-port routers with a narrow flit. In the request agent, the coalescer holds 76,341 cells (12,685 flops, most of them the lane images), the gather stage 43,700, the reassembler 64,869 (its 4 kbit assembly register and lane extraction), and the tracker 8,726. Placement and routing (`make pnr`) have not been run.
@@ -215,7 +215,7 @@ Every row is from `make pnr` (one unit with `make pnr-UNIT`). The units below we
 
 Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
-- With 16 banks a bulk copy counted into a barrier whose word shares banks with the copy's data runs at 80% of the same copy without a barrier (24.6 against 30.5 B/cycle at 7 SMs, `copy_bandwidth`, `make test-top`), short of 90%. A 128-byte packet writes each bank twice at 16 banks, so the barrier's banks have no free cycle for the update's read and write-back. The 2-, 4- and 8-SM builds, with 32 banks, reach 99%.
+- A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
 - `make synth` has no figures for the target and the two routers, and the figures it has were not all taken with the same settings (see above).
 - The request router misses 1.875 ns. Timed with a 16-bit flit, its allocation path through a multicast stage's held outputs, the arbiters and the fork has -341 ps of setup slack before placement, and it must be split before layout. It had -610 ps before the room registers. The response router (one channel, no multicast) has +654 ps on the same kind of run.
 - `make pnr` has laid out only the cluster barrier and the scope unit, and both pass. The control unit's layout stops in clock-tree synthesis on hold (-142 ps at `u_errlog.node_extra_q[32]`, 2,323 endpoints). The worst endpoint is a register loaded straight from the `err_i` port, which suggests that the 40 ps minimum input delay does not cover the clock tree's insertion delay, but the path has not been traced. The other units have no layout in this release (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone. The request agent's reassembler (64,615 cells) and the request router's own module (about 156,000) are past that size even alone. The target's synthesis at 4 SMs did not finish.
