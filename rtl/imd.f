@@ -21,6 +21,7 @@ rtl/imd_router.sv
 rtl/imd_req_pkg.sv
 rtl/imd_req_ram_fifo.sv
 rtl/imd_req_tracker.sv
+rtl/imd_req_image.sv
 rtl/imd_req_gather.sv
 rtl/imd_req_check.sv
 rtl/imd_req_coalesce.sv

@@ -76,49 +76,48 @@ module imd_req_coalesce
   typedef logic [Lanes-1:0][LaneBytes-1:0][7:0] lane_image_t;
 
   // Staging buffers
-  logic        [Buffers-1:0]                       buf_busy;
-  logic        [Buffers-1:0]                       buf_full;
-  logic        [Buffers-1:0]                       buf_setup;
-  logic        [Buffers-1:0]                       buf_selected;
-  logic        [Buffers-1:0]                       buf_started;
-  logic        [Buffers-1:0]                       buf_own;
-  issue_cmd_t  [Buffers-1:0]                       buf_cmd;
-  logic        [Buffers-1:0][      2:0]            buf_size;
-  layout_e     [Buffers-1:0]                       buf_layout;
-  logic        [Buffers-1:0][Lanes-1:0][AddrW-1:0] buf_addr;
-  logic        [Buffers-1:0][      2:0]            buf_beats;
-  lane_image_t [Buffers-1:0]                       buf_image;
+  logic       [Buffers-1:0]                       buf_busy;
+  logic       [Buffers-1:0]                       buf_full;
+  logic       [Buffers-1:0]                       buf_setup;
+  logic       [Buffers-1:0]                       buf_selected;
+  logic       [Buffers-1:0]                       buf_started;
+  logic       [Buffers-1:0]                       buf_own;
+  issue_cmd_t [Buffers-1:0]                       buf_cmd;
+  logic       [Buffers-1:0][      2:0]            buf_size;
+  layout_e    [Buffers-1:0]                       buf_layout;
+  logic       [Buffers-1:0][Lanes-1:0][AddrW-1:0] buf_addr;
+  logic       [Buffers-1:0][      2:0]            buf_beats;
 
   // Setup results per buffer
-  logic        [Buffers-1:0][Lanes-1:0]            buf_send;
-  status_e     [Buffers-1:0][Lanes-1:0]            buf_status;
-  logic        [Buffers-1:0][Lanes-1:0][  SmW-1:0] buf_dest;
-  logic        [Buffers-1:0][Lanes-1:0]            buf_lane_own;
-  logic        [Buffers-1:0][Lanes-1:0][Lanes-1:0] buf_same;
-  logic        [Buffers-1:0][Lanes-1:0]            buf_rem;
-  logic        [Buffers-1:0][Lanes-1:0]            buf_residual;
+  logic       [Buffers-1:0][Lanes-1:0]            buf_send;
+  status_e    [Buffers-1:0][Lanes-1:0]            buf_status;
+  logic       [Buffers-1:0][Lanes-1:0][  SmW-1:0] buf_dest;
+  logic       [Buffers-1:0][Lanes-1:0]            buf_lane_own;
+  logic       [Buffers-1:0][Lanes-1:0][Lanes-1:0] buf_same;
+  logic       [Buffers-1:0][Lanes-1:0]            buf_rem;
+  logic       [Buffers-1:0][Lanes-1:0]            buf_residual;
 
-  logic                                            fill;
-  logic                                            filling;
-  logic                                            work;
-  logic                                            setup_go;
-  logic                                            setup_buf;
-  logic        [ MaxSms-1:0]                       own_rank;
+  logic                                           fill;
+  logic                                           filling;
+  logic                                           work;
+  logic                                           setup_go;
+  logic                                           setup_buf;
+  logic       [ MaxSms-1:0]                       own_rank;
 
   // ---------------------------------------------------------------------------
   // Issue port
   // ---------------------------------------------------------------------------
 
-  issue_cmd_t                                      in_cmd;
-  logic                                            accept;
-  logic                                            command_beat;
-  logic                                            data_beat;
-  logic                                            in_own;
-  logic        [        2:0]                       in_size;
-  layout_e                                         in_layout;
-  logic        [  Lanes-1:0]                       in_active;
-  logic        [        1:0]                       data_index;
-  logic        [  Lanes-1:0][AddrW-1:0]            in_addr;
+  issue_cmd_t                                     in_cmd;
+  logic                                           accept;
+  logic                                           command_beat;
+  logic                                           data_beat;
+  logic                                           in_own;
+  logic       [        2:0]                       in_size;
+  layout_e                                        in_layout;
+  logic       [  Lanes-1:0]                       in_active;
+  logic       [        1:0]                       data_index;
+  logic       [  Lanes-1:0][AddrW-1:0]            in_addr;
 
   assign in_cmd = issue_beat_i.cmd;
   assign issue_ready_o = enable_i && (filling || !buf_busy[fill]);
@@ -213,42 +212,37 @@ module imd_req_coalesce
   // Select one flit's lanes per cycle
   // ---------------------------------------------------------------------------
 
-  issue_cmd_t                          work_cmd;
-  logic                                work_ready;
-  logic                                work_memory;
-  logic                                work_side;
-  logic                                work_posted;
-  logic                                work_atomic;
-  logic                                work_needs_ctx;
-  logic       [Buffers-1:0]            each_in_class;
-  logic       [Buffers-1:0][Lanes-1:0] each_leader;
-  logic       [Buffers-1:0][Lanes-1:0] each_class;
-  logic       [Buffers-1:0][Lanes-1:0] each_atomic;
-  logic       [Buffers-1:0][Lanes-1:0] each_join;
-  logic       [Buffers-1:0][Lanes-1:0] each_residual_next;
-  logic       [Buffers-1:0][Lanes-1:0] each_rem_next;
-  logic       [Buffers-1:0]            each_last;
-  logic       [Buffers-1:0]            each_has_work;
-  logic       [Buffers-1:0]            each_flit_now;
-  logic       [Buffers-1:0]            each_own;
-  logic       [Buffers-1:0][AddrW-1:0] each_leader_addr;
-  logic       [Buffers-1:0][  SmW-1:0] each_leader_dest;
-  logic       [Buffers-1:0][AddrW-1:0] buf_class_addr;
-  logic       [Buffers-1:0][  SmW-1:0] buf_class_dest;
-  logic       [  Lanes-1:0]            join_lanes;
-  logic                                last_flit;
-  logic                                has_work;
-  logic                                flit_now;
-  logic                                join_own;
-  logic       [  AddrW-1:0]            join_addr;
-  logic       [    SmW-1:0]            join_dest;
-  logic                                step;
-  logic                                posted_fail;
-  logic                                resources;
-  logic                                start_ok;
-  logic                                fire_flit;
-  logic                                fire_none;
-  logic                                fire_side;
+  issue_cmd_t             work_cmd;
+  logic                   work_ready;
+  logic                   work_memory;
+  logic                   work_side;
+  logic                   work_posted;
+  logic                   work_atomic;
+  logic                   work_needs_ctx;
+  logic                   in_class;
+  logic       [Lanes-1:0] leader;
+  logic       [Lanes-1:0] class_lanes;
+  logic       [Lanes-1:0] atomic_lanes;
+  logic       [Lanes-1:0] residual_next;
+  logic       [Lanes-1:0] rem_next;
+  logic       [AddrW-1:0] leader_addr;
+  logic       [  SmW-1:0] leader_dest;
+  logic       [AddrW-1:0] class_addr;
+  logic       [  SmW-1:0] class_dest;
+  logic       [Lanes-1:0] join_lanes;
+  logic                   last_flit;
+  logic                   has_work;
+  logic                   flit_now;
+  logic                   join_own;
+  logic       [AddrW-1:0] join_addr;
+  logic       [  SmW-1:0] join_dest;
+  logic                   step;
+  logic                   posted_fail;
+  logic                   resources;
+  logic                   start_ok;
+  logic                   fire_flit;
+  logic                   fire_none;
+  logic                   fire_side;
 
   assign work_cmd = buf_cmd[work];
   assign work_ready = buf_busy[work] && buf_full[work] && buf_setup[work] && !buf_selected[work]
@@ -259,66 +253,64 @@ module imd_req_coalesce
   assign work_atomic = (work_cmd.op == OpAtomic);
   assign work_needs_ctx = !work_posted && !work_side;
 
-  // Group lanes into each buffer's next flit; only the working buffer's result is used. An atomic
-  // group is first moved to the residual register and sent from there, one round per cycle, which
-  // keeps the word compare off the leader loop.
+  // Group the working buffer's lanes into its next flit. An atomic group is first moved to the
+  // residual register and sent from there, one round per cycle, which keeps the word compare off
+  // the leader loop.
   always_comb begin
-    for (int index = 0; index < Buffers; index++) begin
-      logic                            atomic;
-      logic                            wide;
-      logic [    Lanes-1:0]            row;
-      logic [    Lanes-1:0][      2:0] lane_word;
-      logic [FlitWords-1:0][Lanes-1:0] on_word;
-      atomic = (buf_cmd[index].op == OpAtomic);
-      wide = (buf_size[index] == 3'd3);
-      each_in_class[index] = (buf_residual[index] != '0);
-      each_leader[index] = Lanes'(lowest_onehot(PickW'(buf_rem[index])));
-      row = '0;
-      each_leader_addr[index] = '0;
-      each_leader_dest[index] = '0;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        row = row | ({Lanes{each_leader[index][lane]}} & buf_same[index][lane]);
-        each_leader_addr[index] = each_leader_addr[index] |
-            ({AddrW{each_leader[index][lane]}} & buf_addr[index][lane]);
-        each_leader_dest[index] = each_leader_dest[index] |
-            ({SmW{each_leader[index][lane]}} & buf_dest[index][lane]);
-      end
-      each_class[index] = (row | each_leader[index]) & buf_send[index];
+    logic [    Lanes-1:0]            rem;
+    logic [    Lanes-1:0]            residual;
+    logic [    Lanes-1:0][Lanes-1:0] same;
+    logic [    Lanes-1:0][AddrW-1:0] addr;
+    logic [    Lanes-1:0][  SmW-1:0] dest;
+    logic                            wide;
+    logic [    Lanes-1:0]            row;
+    logic [    Lanes-1:0][      2:0] lane_word;
+    logic [FlitWords-1:0][Lanes-1:0] on_word;
 
-      // Send atomics on one word in lane order, one flit each
-      for (int lane = 0; lane < Lanes; lane++) begin
-        lane_word[lane] = wide ? {1'b0, buf_addr[index][lane][4:3]} : buf_addr[index][lane][4:2];
-      end
-      each_atomic[index] = '0;
-      for (int word = 0; word < FlitWords; word++) begin
-        for (int lane = 0; lane < Lanes; lane++) begin
-          on_word[word][lane] = buf_residual[index][lane] && (lane_word[lane] == 3'(word));
-        end
-        each_atomic[index] = each_atomic[index] | Lanes'(lowest_onehot(PickW'(on_word[word])));
-      end
-      each_join[index] = each_in_class[index] ? each_atomic[index] : each_class[index];
+    // Take the working buffer's state
+    rem = buf_rem[work];
+    residual = buf_residual[work];
+    same = buf_same[work];
+    addr = buf_addr[work];
+    dest = buf_dest[work];
+    wide = (buf_size[work] == 3'd3);
 
-      each_has_work[index] = each_in_class[index] || (buf_rem[index] != '0);
-      each_flit_now[index] = each_in_class[index] || (!atomic && (buf_rem[index] != '0));
-      each_residual_next[index] = each_in_class[index] ?
-          (buf_residual[index] & ~each_atomic[index]) : (atomic ? each_class[index] : '0);
-      each_rem_next[index] = each_in_class[index] ? buf_rem[index] :
-          (buf_rem[index] & ~each_leader[index]);
-      each_last[index] = each_in_class[index] ?
-          ((each_residual_next[index] == '0) && (buf_rem[index] == '0)) :
-          (each_rem_next[index] == '0);
-      each_own[index] = each_in_class[index] ?
-          ((buf_residual[index] & buf_lane_own[index]) != '0) :
-          ((each_class[index] & buf_lane_own[index]) != '0);
+    // Join the lowest remaining leader's lanes
+    in_class = (residual != '0);
+    leader = Lanes'(lowest_onehot(PickW'(rem)));
+    row = '0;
+    leader_addr = '0;
+    leader_dest = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      row = row | ({Lanes{leader[lane]}} & same[lane]);
+      leader_addr = leader_addr | ({AddrW{leader[lane]}} & addr[lane]);
+      leader_dest = leader_dest | ({SmW{leader[lane]}} & dest[lane]);
+    end
+    class_lanes = (row | leader) & buf_send[work];
+
+    // Send atomics on one word in lane order, one flit each
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_word[lane] = wide ? {1'b0, addr[lane][4:3]} : addr[lane][4:2];
+    end
+    atomic_lanes = '0;
+    for (int word = 0; word < FlitWords; word++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        on_word[word][lane] = residual[lane] && (lane_word[lane] == 3'(word));
+      end
+      atomic_lanes = atomic_lanes | Lanes'(lowest_onehot(PickW'(on_word[word])));
     end
 
-    join_lanes = each_join[work];
-    last_flit = each_last[work];
-    has_work = each_has_work[work];
-    flit_now = each_flit_now[work];
-    join_own = each_own[work];
-    join_addr = each_in_class[work] ? buf_class_addr[work] : each_leader_addr[work];
-    join_dest = each_in_class[work] ? buf_class_dest[work] : each_leader_dest[work];
+    // Advance the remaining and residual lanes
+    join_lanes = in_class ? atomic_lanes : class_lanes;
+    has_work = in_class || (rem != '0);
+    flit_now = in_class || (!work_atomic && (rem != '0));
+    residual_next = in_class ? (residual & ~atomic_lanes) : (work_atomic ? class_lanes : '0);
+    rem_next = in_class ? rem : (rem & ~leader);
+    last_flit = in_class ? ((residual_next == '0) && (rem == '0)) : (rem_next == '0);
+    join_own = in_class ? ((residual & buf_lane_own[work]) != '0) :
+        ((class_lanes & buf_lane_own[work]) != '0);
+    join_addr = in_class ? class_addr : leader_addr;
+    join_dest = in_class ? class_dest : leader_dest;
 
     posted_fail = buf_posted_fail[work];
   end
@@ -370,13 +362,14 @@ module imd_req_coalesce
   // Flit gather
   // ---------------------------------------------------------------------------
 
-  logic                            flit_q_valid;
-  logic                            flit_q_buf;
-  logic                            flit_q_last;
-  logic                            flit_q_own;
-  logic [     Lanes-1:0]           flit_q_lanes;
-  logic [AddrW-SubW-1:0]           flit_q_sector;
-  logic [     Lanes-1:0][SubW-1:0] work_offset;
+  logic                                   flit_q_valid;
+  logic                                   flit_q_buf;
+  logic                                   flit_q_last;
+  logic                                   flit_q_own;
+  logic        [     Lanes-1:0]           flit_q_lanes;
+  logic        [AddrW-SubW-1:0]           flit_q_sector;
+  logic        [     Lanes-1:0][SubW-1:0] work_offset;
+  lane_image_t                            gather_image;
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -404,7 +397,7 @@ module imd_req_coalesce
       .select_cmd_i   (work_cmd),
       .select_size_i  (buf_size[work]),
       .select_offset_i(work_offset),
-      .image_i        (buf_image),
+      .image_i        (gather_image),
       .flit_valid_o   (flit_q_valid),
       .flit_o         (flit_o),
       .flit_own_o     (flit_q_own),
@@ -449,7 +442,8 @@ module imd_req_coalesce
   logic        [LaneBytes-1:0]      image_write;
   logic        [LaneBytes-1:0][1:0] image_source;
   lane_image_t                      image_in;
-  lane_image_t [  Buffers-1:0]      image_mask;
+  logic                             image_load;
+  logic        [LaneBytes-1:0]      image_positions;
 
   // Find the positions a data beat fills, and the register byte each takes
   always_comb begin
@@ -477,18 +471,26 @@ module imd_req_coalesce
             issue_beat_i.data[32*lane+8*image_source[position]+:8];
       end
     end
-    for (int index = 0; index < Buffers; index++) begin
-      for (int position = 0; position < LaneBytes; position++) begin
-        logic load;
-        load = (fill == 1'(index)) &&
-            ((command_beat && is_txbar(in_cmd.op)) ||
-             (data_beat && (buf_beats[fill] != 3'd4) && image_write[position]));
-        for (int lane = 0; lane < Lanes; lane++) begin
-          image_mask[index][lane][position] = {8{load}};
-        end
-      end
-    end
   end
+
+  // Load a barrier command whole and a data beat at the positions it fills
+  assign image_load = (command_beat && is_txbar(
+      in_cmd.op
+  )) || (data_beat && (buf_beats[fill] != 3'd4));
+  assign image_positions = command_beat ? '1 : image_write;
+
+  imd_req_image #(
+      .Buffers(Buffers)
+  ) u_image (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .write_i         (image_load),
+      .write_buf_i     (fill),
+      .write_position_i(image_positions),
+      .write_image_i   (image_in),
+      .read_buf_i      (flit_q_buf),
+      .read_image_o    (gather_image)
+  );
 
   // ---------------------------------------------------------------------------
   // Buffer state
@@ -550,12 +552,10 @@ module imd_req_coalesce
       end
 
       // Advance the selection
-      for (int index = 0; index < Buffers; index++) begin
-        if (step && (work == 1'(index))) begin
-          buf_rem[index]      <= each_rem_next[index];
-          buf_residual[index] <= each_residual_next[index];
-          buf_started[index]  <= 1'b1;
-        end
+      if (step) begin
+        buf_rem[work]      <= rem_next;
+        buf_residual[work] <= residual_next;
+        buf_started[work]  <= 1'b1;
       end
       if ((fire_flit && last_flit) || fire_none || fire_side) begin
         buf_selected[work] <= 1'b1;
@@ -595,11 +595,12 @@ module imd_req_coalesce
         buf_fail_status[index] <= setup_fail_status;
         buf_fail_offset[index] <= setup_fail_offset;
       end
-      buf_image[index] <= (buf_image[index] & ~image_mask[index]) | (image_in & image_mask[index]);
-      if (step && (work == 1'(index)) && !each_in_class[index]) begin
-        buf_class_addr[index] <= each_leader_addr[index];
-        buf_class_dest[index] <= each_leader_dest[index];
-      end
+    end
+
+    // Keep the leader's sector and rank for the atomic rounds that follow
+    if (step && !in_class) begin
+      class_addr <= leader_addr;
+      class_dest <= leader_dest;
     end
   end
 
@@ -629,7 +630,7 @@ module imd_req_coalesce
   assert property (@(posedge clk) disable iff (!rst_n)
                    fire_flit |-> (join_lanes & ~buf_send[work]) == '0);
   atomic_rounds_only_a :
-  assert property (@(posedge clk) disable iff (!rst_n) each_in_class[work] |-> work_atomic);
+  assert property (@(posedge clk) disable iff (!rst_n) in_class |-> work_atomic);
 
   logic [Lanes-1:0] off_sector;
   always_comb begin

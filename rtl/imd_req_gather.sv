@@ -7,53 +7,43 @@ module imd_req_gather
     parameter type req_flit_t = imd_pkg::req_flit_t,
     parameter int unsigned Buffers = 2
 ) (
-    input  logic                                                       clk,
-    input  logic                                                       rst_n,
-    input  logic       [       SmW-1:0]                                node_id_i,
-    input  logic       [ClusterIdW-1:0]                                cluster_i,
-    input  logic                                                       epoch_i,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic       [       SmW-1:0]                     node_id_i,
+    input  logic       [ClusterIdW-1:0]                     cluster_i,
+    input  logic                                            epoch_i,
     // Flit selected this cycle
-    input  logic                                                       select_i,
-    input  logic                                                       select_buf_i,
-    input  logic       [     Lanes-1:0]                                select_lanes_i,
-    input  logic       [      TagW-1:0]                                select_tag_i,
-    input  logic                                                       select_last_i,
-    input  logic                                                       select_own_i,
-    input  logic       [     AddrW-1:0]                                select_addr_i,
-    input  logic       [       SmW-1:0]                                select_dest_i,
-    input  issue_cmd_t                                                 select_cmd_i,
-    input  logic       [           2:0]                                select_size_i,
-    input  logic       [     Lanes-1:0][ SubW-1:0]                     select_offset_i,
-    // Lane images of the staging buffers
-    input  logic       [   Buffers-1:0][Lanes-1:0][LaneBytes-1:0][7:0] image_i,
+    input  logic                                            select_i,
+    input  logic                                            select_buf_i,
+    input  logic       [     Lanes-1:0]                     select_lanes_i,
+    input  logic       [      TagW-1:0]                     select_tag_i,
+    input  logic                                            select_last_i,
+    input  logic                                            select_own_i,
+    input  logic       [     AddrW-1:0]                     select_addr_i,
+    input  logic       [       SmW-1:0]                     select_dest_i,
+    input  issue_cmd_t                                      select_cmd_i,
+    input  logic       [           2:0]                     select_size_i,
+    input  logic       [     Lanes-1:0][     SubW-1:0]      select_offset_i,
+    // Lane images of the buffer in the gather stage
+    input  logic       [     Lanes-1:0][LaneBytes-1:0][7:0] image_i,
     // Flit toward the injection queue
-    output logic                                                       flit_valid_o,
-    output req_flit_t                                                  flit_o,
-    output logic                                                       flit_own_o,
-    output logic                                                       flit_write_o,
-    output logic       [       SmW-1:0]                                flit_dest_o,
+    output logic                                            flit_valid_o,
+    output req_flit_t                                       flit_o,
+    output logic                                            flit_own_o,
+    output logic                                            flit_write_o,
+    output logic       [       SmW-1:0]                     flit_dest_o,
     // Flit in the gather stage, for buffer release
-    output logic                                                       gather_buf_o,
-    output logic                                                       gather_last_o,
-    output logic       [     Lanes-1:0]                                gather_lanes_o,
-    output logic       [AddrW-SubW-1:0]                                gather_sector_o,
+    output logic                                            gather_buf_o,
+    output logic                                            gather_last_o,
+    output logic       [     Lanes-1:0]                     gather_lanes_o,
+    output logic       [AddrW-SubW-1:0]                     gather_sector_o,
     // Offset of a posted flit, kept for its error report
-    output logic                                                       note_o,
-    output logic       [      TagW-1:0]                                note_tag_o,
-    output logic       [   OffsetW-1:0]                                note_offset_o
+    output logic                                            note_o,
+    output logic       [      TagW-1:0]                     note_tag_o,
+    output logic       [   OffsetW-1:0]                     note_offset_o
 );
 
   typedef logic [Lanes-1:0][LaneBytes-1:0][7:0] lane_image_t;
-
-  // Highest set bit as a one-hot vector
-  function automatic logic [Lanes-1:0] highest_onehot(logic [Lanes-1:0] vector);
-    logic [Lanes-1:0] above;
-    above = vector >> 1;
-    for (int step = 1; step < Lanes; step = step * 2) begin
-      above = above | (above >> step);
-    end
-    return vector & ~above;
-  endfunction
 
   logic                          flit_q_valid;
   logic                          flit_q_buf;
@@ -110,13 +100,14 @@ module imd_req_gather
   lane_image_t                            gather_image;
   logic        [FlitBytes-1:0][Lanes-1:0] byte_cover;
   logic        [FlitBytes-1:0][Lanes-1:0] data_cover;
-  logic        [FlitBytes-1:0][Lanes-1:0] winner;
+  logic        [FlitBytes-1:0][LaneW-1:0] winner;
+  logic        [FlitBytes-1:0]            data_any;
   logic        [FlitBytes-1:0]            byte_en;
   logic        [ FlitBits-1:0]            flit_data;
 
   assign gather_cas   = (flit_q_op == OpAtomic) && (flit_q_amo == AmoCas);
   assign gather_mask  = block_mask(flit_q_size);
-  assign gather_image = image_i[flit_q_buf];
+  assign gather_image = image_i;
 
   always_comb begin
     // Mark the bytes each lane covers, by sector position and by payload position
@@ -129,21 +120,24 @@ module imd_req_gather
             (flit_q_lanes[lane] && ((differ & gather_mask & SubW'(5'h0f)) == '0)) :
             byte_cover[position][lane];
       end
-      byte_en[position] = (byte_cover[position] != '0);
+      byte_en[position]  = (byte_cover[position] != '0);
+      data_any[position] = (data_cover[position] != '0);
 
       // Let the highest lane win a byte written twice
-      winner[position]  = highest_onehot(data_cover[position]);
+      winner[position]   = '0;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (data_cover[position][lane]) begin
+          winner[position] = LaneW'(lane);
+        end
+      end
     end
 
     // Select each payload byte from its winning lane's image
-    flit_data = '0;
     for (int position = 0; position < FlitBytes; position++) begin
       logic [3:0] image_byte;
       image_byte = gather_cas ? {position[4], position[2:0]} : position[3:0];
-      for (int lane = 0; lane < Lanes; lane++) begin
-        flit_data[8*position+:8] = flit_data[8*position+:8] |
-            ({8{winner[position][lane]}} & gather_image[lane][image_byte]);
-      end
+      flit_data[8*position+:8] = {8{data_any[position]}} &
+          gather_image[winner[position]][image_byte];
     end
   end
 

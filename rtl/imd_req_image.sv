@@ -1,0 +1,46 @@
+// Staging lane images
+
+module imd_req_image
+  import imd_pkg::*;
+  import imd_req_pkg::*;
+#(
+    parameter  int unsigned Buffers = 2,
+    localparam int unsigned BufferW = (Buffers > 1) ? $clog2(Buffers) : 1
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    // Data beat or barrier command
+    input  logic                                     write_i,
+    input  logic [  BufferW-1:0]                     write_buf_i,
+    input  logic [LaneBytes-1:0]                     write_position_i,
+    input  logic [    Lanes-1:0][LaneBytes-1:0][7:0] write_image_i,
+    // Buffer in the gather stage
+    input  logic [  BufferW-1:0]                     read_buf_i,
+    output logic [    Lanes-1:0][LaneBytes-1:0][7:0] read_image_o
+);
+
+  typedef logic [Lanes-1:0][LaneBytes-1:0][7:0] lane_image_t;
+
+  lane_image_t [Buffers-1:0] image;
+
+  // Write only the positions the beat fills
+  always_ff @(posedge clk) begin
+    if (write_i) begin
+      for (int position = 0; position < LaneBytes; position++) begin
+        if (write_position_i[position]) begin
+          for (int lane = 0; lane < Lanes; lane++) begin
+            image[write_buf_i][lane][position] <= write_image_i[lane][position];
+          end
+        end
+      end
+    end
+  end
+
+  assign read_image_o = image[read_buf_i];
+
+`ifndef SYNTHESIS
+  write_buf_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) write_i |-> int'(write_buf_i) < Buffers);
+`endif
+
+endmodule
