@@ -25,6 +25,7 @@ rtl/imd_req_image.sv
 rtl/imd_req_gather.sv
 rtl/imd_req_check.sv
 rtl/imd_req_coalesce.sv
+rtl/imd_req_assembly.sv
 rtl/imd_req_reassemble.sv
 rtl/imd_req_agent.sv
 rtl/imd_scope_count.sv

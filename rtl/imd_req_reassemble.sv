@@ -162,7 +162,7 @@ module imd_req_reassemble
   logic    [         TagW-1:0]                  read_tag;
   logic    [        Lanes-1:0]                  read_lanes;
   logic                                         read_last;
-  logic    [RegisterBeats-1:0][Lanes-1:0][31:0] assembly;
+  logic    [        Lanes-1:0][     31:0]       assembly_beat;
   status_e [        Lanes-1:0]                  rsp_status;
   logic    [        Lanes-1:0]                  written;
   logic    [RegisterBeats-1:0][Lanes-1:0][31:0] lane_value;
@@ -220,7 +220,9 @@ module imd_req_reassemble
   status_e [Lanes-1:0] merged_status;
   logic    [Lanes-1:0] merged_written;
 
-  // Send the first beat in the cycle the last flit is scattered
+  // Send the first beat in the cycle the last flit is scattered. A scattered lane bypasses the
+  // assembly register with its beat 0 value only, because a beat leaves in the cycle of a scatter
+  // only when it is the first.
   assign emit_ready = ctx_valid && (!ctx.has_flits || walk_done || (scatter && read_last));
   assign emit_last  = (emit_beat == ctx.last_beat);
 
@@ -244,7 +246,7 @@ module imd_req_reassemble
     for (int lane = 0; lane < Lanes; lane++) begin
       emit.status = status_e'(emit.status | ({3{failing_onehot[lane]}} & final_status[lane]));
       emit.data[32*lane+:32] = {32{merged_written[lane]}} &
-          ((scatter && read_lanes[lane]) ? lane_value[emit_beat][lane] : assembly[emit_beat][lane]);
+          ((scatter && read_lanes[lane]) ? lane_value[0][lane] : assembly_beat[lane]);
     end
     emit.lane_status = final_status;
     emit.beat = emit_beat;
@@ -332,14 +334,17 @@ module imd_req_reassemble
   end
 
   // Collect the lane registers of the instruction being reassembled
-  always_ff @(posedge clk) begin
-    for (int beat = 0; beat < RegisterBeats; beat++) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        assembly[beat][lane] <= (scatter && read_lanes[lane]) ? lane_value[beat][lane] :
-            assembly[beat][lane];
-      end
-    end
-  end
+  imd_req_assembly #(
+      .Beats(RegisterBeats)
+  ) u_assembly (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_i      (scatter),
+      .write_lanes_i(read_lanes),
+      .write_value_i(lane_value),
+      .read_beat_i  (emit_beat),
+      .read_value_o (assembly_beat)
+  );
 
   // Release the tracker once its slot has been read
   assign free_o = scatter;
