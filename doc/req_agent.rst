@@ -1,0 +1,146 @@
+=============
+Request agent
+=============
+
+Every node has one request agent (``imd_req_agent``). It takes the
+warp's instructions from the issue port, coalesces the 32 lane addresses
+of a memory instruction into 32-byte request flits, one per sector and
+destination rank, and sends them toward the network or the node's own
+target. Each flit holds one of ``TRACKERS`` trackers until its response
+is in. Responses to loads and atomics are reassembled in lane order and
+returned to the warp one register beat per cycle.
+
+Structure
+=========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``imd_req_agent``
+     - Copy limit, injection queue, own-rank steering, error and scope
+       reports
+   * - ``imd_req_coalesce``
+     - Two staging buffers with their commands, lane addresses and
+       grouping results, and the selection of one flit's lanes per cycle
+   * - ``imd_req_check``
+     - Lane checks, destinations and the same-sector matrix, computed
+       in the cycle after the command beat
+   * - ``imd_req_image``
+     - Lane images of both staging buffers (2 x 32 lanes x 16 bytes)
+   * - ``imd_req_gather``
+     - Flit register, byte enables and the byte select from the lane
+       images
+   * - ``imd_req_tracker``
+     - Tracker allocation, posted-write bookkeeping and acknowledgments
+   * - ``imd_req_reassemble``
+     - Context and walk queues, response slots, lane extraction and the
+       warp response register
+   * - ``imd_req_assembly``
+     - Assembly register (4 beats x 32 lanes x 32 bits)
+
+The coalescer selects one flit's lanes in one cycle and the gather stage
+forms the flit from the lane images in the next, so the coalescer sends
+one flit per cycle while the other buffer takes the next instruction.
+The reassembler scatters one flit's slot into the lanes it served in
+each cycle and sends the first register beat in the cycle the last flit
+is scattered.
+
+Storage
+=======
+
+The lane images and the assembly register are the two largest stores of
+the agent. Both are kept in flip-flops, each in a module of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 34 34
+
+   * - Store
+     - Bits
+     - Written per cycle
+     - Read per cycle
+   * - Lane images (``imd_req_image``)
+     - 8,192
+     - One data beat: all 32 lanes, 4 to 16 byte positions each
+     - One flit: up to 32 lanes, each at the positions its sector
+       offset covers
+   * - Assembly register (``imd_req_assembly``)
+     - 4,096
+     - One flit: up to 32 lanes, all 4 beats of each
+     - One beat: all 32 lanes
+
+A RAM word would have to hold every lane, because every write and every
+read of either store touches the lanes in parallel. For the lane images
+that leaves one word per buffer, a depth of 2. The read could be started
+in the select cycle, when the buffer is already known, so the load path
+would keep its length, but the shallowest macro of the platform
+(``fakeregfile_32x46``) would be used at 2 of its 32 rows in 90 columns.
+That is about 9,200 µm² of macros per node against about 2,400 µm² of
+flip-flops. The assembly register leaves no address bit at all, because
+a write covers all 4 beats of a lane and a read covers all 32 lanes of
+one beat. A RAM would need 4 write ports or one macro per beat, each
+used at one row.
+
+The cut is made in the hierarchy instead. The lane images take 8,192 of
+the coalescer's 12,685 flip-flops, and with their write and buffer
+select they leave the coalescer for ``imd_req_image``. The assembly
+register and its beat select leave the reassembler for
+``imd_req_assembly``. A module is laid out as its own unit only if
+synthesis keeps it (``SYNTH_MINIMUM_KEEP_SIZE``). The lane images are
+well above that size. The assembly register is near it, so the next
+synthesis run must show that it is kept. The aim is to bring the
+coalescer and the reassembler under the 60,000 cells that fit a layout
+run in 24 GB, and whether they are is open until that run.
+
+The logic around the stores was reduced at the same time:
+
+* A data beat writes only the byte positions it fills, and a flit only
+  the assembly lanes it serves.
+* The coalescer groups lanes from the working buffer's state only,
+  instead of grouping both buffers and picking one result.
+* The gather stage selects each payload byte by the index of its winning
+  lane instead of a one-hot AND-OR over all 32 lanes.
+* A scattered lane bypasses the assembly register with its beat 0 value
+  alone, because only the first beat can leave in the cycle of a
+  scatter.
+
+Synthesis
+=========
+
+You can synthesize the agent alone with ``make synth-req_agent``. On
+the default build (16 SMs, 64 trackers) it gave the figures below for
+the design before the stores moved, taken before the flattening setting
+of ``syn/config.mk`` was added. Cells exclude the RAM macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Module
+     - Cells
+     - Flip-flops
+   * - ``imd_req_coalesce`` with ``imd_req_check``
+     - 76,341
+     - 12,685
+   * - ``imd_req_gather``
+     - 43,700
+     -
+   * - ``imd_req_reassemble``
+     - 64,869
+     -
+   * - ``imd_req_tracker``
+     - 8,726
+     -
+   * - ``imd_req_agent`` in total
+     - 205,311
+     - 22,279
+
+The whole agent had 45,056 RAM bits and +577 ps of worst setup slack at
+the slow corner. ``make synth-req_agent`` has not been run on the
+present design, so its cells, flip-flops and slack per module are still
+open. The top-level tests (``make test-top``) pass on the 4-, 2- and
+7-SM builds, and the uncontended 128-byte ``dsm.ld`` still takes 23
+cycles against the specification's 30 (``latency`` at 4 SMs).
