@@ -85,15 +85,16 @@ one beat. A RAM would need 4 write ports or one macro per beat, each
 used at one row.
 
 The cut is made in the hierarchy instead. The lane images take 8,192 of
-the coalescer's 12,685 flip-flops, and with their write and buffer
+the coalescer's 12,911 flip-flops, and with their write and buffer
 select they leave the coalescer for ``imd_req_image``. The assembly
 register and its beat select leave the reassembler for
 ``imd_req_assembly``. A module is laid out as its own unit only if
 synthesis keeps it (``SYNTH_MINIMUM_KEEP_SIZE``). The lane images are
 well above that size. The assembly register is near it, so the next
-synthesis run must show that it is kept. The aim is to bring the
-coalescer and the reassembler under the 60,000 cells that fit a layout
-run in 24 GB, and whether they are is open until that run.
+synthesis run must show that it is kept. The aim is to keep the
+coalescer and bring the reassembler under the 60,000 cells that fit a
+layout run in 24 GB. Before the change the coalescer had 57,704 cells of
+its own and the reassembler 65,452 (next section).
 
 The logic around the stores was reduced at the same time:
 
@@ -111,36 +112,53 @@ Synthesis
 =========
 
 You can synthesize the agent alone with ``make synth-req_agent``. On
-the default build (16 SMs, 64 trackers) it gave the figures below for
-the design before the stores moved, taken before the flattening setting
-of ``syn/config.mk`` was added. Cells exclude the RAM macros.
+the default build (16 SMs, 64 trackers) and with the present
+``syn/config.mk``, the design before the stores moved gave the figures
+below. Cells are each module's own and exclude the RAM macros. The
+tracker is flattened into the agent and the walk queue into the
+reassembler.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 40 20 20 20
 
    * - Module
      - Cells
      - Flip-flops
-   * - ``imd_req_coalesce`` with ``imd_req_check``
-     - 76,341
-     - 12,685
+     - RAM bits
+   * - ``imd_req_agent`` with ``imd_req_tracker``
+     - 17,944
+     - 3,202
+     - 0
+   * - ``imd_req_coalesce``
+     - 57,704
+     - 12,911
+     - 0
+   * - ``imd_req_check``
+     - 23,515
+     - 766
+     - 0
    * - ``imd_req_gather``
-     - 43,700
-     -
+     - 43,314
+     - 257
+     - 0
    * - ``imd_req_reassemble``
-     - 64,869
-     -
-   * - ``imd_req_tracker``
-     - 8,726
-     -
-   * - ``imd_req_agent`` in total
-     - 205,311
-     - 22,279
+     - 65,452
+     - 5,574
+     - 24,576
+   * - Context queue (``imd_req_ram_fifo``)
+     - 2,811
+     - 566
+     - 20,480
+   * - Total
+     - 210,740
+     - 23,276
+     - 45,056
 
-The whole agent had 45,056 RAM bits and +577 ps of worst setup slack at
-the slow corner. ``make synth-req_agent`` has not been run on the
-present design, so its cells, flip-flops and slack per module are still
-open. The top-level tests (``make test-top``) pass on the 4-, 2- and
-7-SM builds, and the uncontended 128-byte ``dsm.ld`` still takes 23
-cycles against the specification's 30 (``latency`` at 4 SMs).
+The worst setup slack was +641 ps at the slow corner, on the context
+queue's read pointer. The reassembler was the one module above 60,000
+cells. ``make synth-req_agent`` on the present design had not finished
+when this was written, so its figures per module are still open. The
+top-level tests (``make test-top``) pass on the 4-, 2- and 7-SM builds,
+and the uncontended 128-byte ``dsm.ld`` still takes 23 cycles against
+the specification's 30 (``latency``).

@@ -177,7 +177,7 @@ The SDC sets the clock and gives every port other than the clock a maximum delay
 
 Every figure is from `make synth` (one unit with `make synth-UNIT`). The response router ran with the flattening setting above. The request agent, scope unit, transaction barriers, bulk engine, multicast stage and cluster barrier ran before that setting was added, and the control unit in the previous release, before the error log's extra counts grew from four to six bits. The target was still in ABC mapping when the run was stopped, and the request router was not run again after the output buffers moved into RAM, so both have no figures in this release. In the request agent, the coalescer held 76,341 cells (12,685 flops, most of them the lane images), the gather stage 43,700, the reassembler 64,869 (its 4 kbit assembly register and lane extraction), and the tracker 8,726. Placement and routing (`make pnr`) have not been run.
 
-The request agent's lane images (8,192 bits) and assembly register (4,096 bits) have since been placed in modules of their own (`imd_req_image` and `imd_req_assembly`), so that the coalescer and the reassembler can each be laid out as a unit under the 60,000 cells that fit in 24 GB. Both stores stay in flops, because every write and every read spans all 32 lanes, which would leave a RAM 2 words deep for the images and 1 for the assembly register. The section "Storage" of the request agent document gives the reasons. `make synth-req_agent` has not been run since this change, so the request agent's row in the table is for the design before it.
+The request agent's lane images (8,192 bits) and assembly register (4,096 bits) have since been placed in modules of their own (`imd_req_image` and `imd_req_assembly`), so that the coalescer and the reassembler can each be laid out as a unit under the 60,000 cells that fit in 24 GB. Both stores stay in flops, because every write and every read spans all 32 lanes, which would leave a RAM 2 words deep for the images and 1 for the assembly register. The section "Storage" of the request agent document gives the reasons. Run again with the present settings on the design before this change, `make synth-req_agent` gave 210,740 cells, 23,276 flops, 45,056 RAM bits and +641 ps, with the reassembler at 65,452 cells of its own and the coalescer at 57,704. The run on the present design had not finished when this was written, so the request agent's row in the table is for the design before it.
 
 ## Known issues
 
