@@ -174,7 +174,7 @@ The SDC sets the clock and gives every port other than the clock a maximum delay
 
 | Unit | Cells | Flops | RAM bits | Worst setup slack | Worst setup path |
 |---|---|---|---|---|---|
-| Request agent (`imd_req_agent`) | 205,311 | 22,279 | 45,056 | +577 ps | `u_coalesce/buf_rem[4]` to `tracker_start_o[41]` |
+| Request agent (`imd_req_agent`), before the lane images and assembly register moved into their own modules | 210,740 | 23,276 | 45,056 | +641 ps | `u_reassemble/u_ctx_fifo/head_count[1]` to `u_reassemble/u_ctx_fifo/read_ptr[0]` |
 | Response router (`imd_router`, 16 ports, 1 channel) | not run | | | | |
 | Scope unit (`imd_scope`) | 8,128 | 970 | 0 | +859 ps | `node_id_i[3]` to `u_count/count[12]` |
 | Transaction barriers (`imd_txbar`) | 9,236 | 1,395 | 0 | +738 ps | `done_i[101]` to `wait_start_o[54]` |
@@ -185,7 +185,7 @@ The SDC sets the clock and gives every port other than the clock a maximum delay
 | Target with the atomic unit (`imd_target`) | 322,637 | 22,344 | 2,555,904 | −2,828 ps | `u_atomic/correct_stage_o[16]` to `u_banks/g_bank[16].u_sram.g_row[0].g_column[0].u_macro` |
 | Request router (`imd_router`, 16 ports, 2 channels, multicast) | not run | | | | |
 
-Every figure is from `make synth` (one unit with `make synth-UNIT`). The request agent, scope unit, transaction barriers, bulk engine, multicast stage and cluster barrier ran before that setting was added, and the control unit in the previous release, before the error log's extra counts grew from four to six bits. The target was still in ABC mapping when the run was stopped, so it has no figures in this release. Neither router has been synthesized since its input buffers moved into RAM. Before that, the response router mapped to 588,518 cells and 47,552 flops with +64 ps of slack, and the router's own document gives that breakdown and the slack of the new allocation logic, timed on 16-port routers with a narrow flit. In the request agent, the coalescer holds 76,341 cells (12,685 flops, most of them the lane images), the gather stage 43,700, the reassembler 64,869 (its 4 kbit assembly register and lane extraction), and the tracker 8,726. Placement and routing (`make pnr`) have not been run.
+Every figure is from `make synth` (one unit with `make synth-UNIT`), but not from one run. The scope unit, transaction barriers, bulk engine, multicast stage and cluster barrier ran in the previous release, before small modules were flattened, and the control unit before the error log's extra counts grew from four to six bits. The target ran in this release with its submodules kept, and the target document breaks its cells and slack down by submodule. Neither router has been synthesized since its input buffers moved into RAM. Before that, the response router mapped to 588,518 cells and 47,552 flops with +64 ps of slack, and the router document gives the breakdown by submodule and the reasons for the change.
 
 The request agent's lane images (8,192 bits) and assembly register (4,096 bits) have since been placed in modules of their own (`imd_req_image` and `imd_req_assembly`), so that the coalescer and the reassembler can each be laid out as a unit under the 60,000 cells that fit in 24 GB. Both stores stay in flops, because every write and every read spans all 32 lanes, which would leave a RAM 2 words deep for the images and 1 for the assembly register. The section "Storage" of the request agent document gives the reasons. Run again with the present settings on the design before this change, `make synth-req_agent` gave 210,740 cells, 23,276 flops, 45,056 RAM bits and +641 ps, with the reassembler at 65,452 cells of its own and the coalescer at 57,704. The run on the present design had not finished when this was written, so the request agent's row in the table is for the design before it.
 
@@ -217,11 +217,14 @@ Every row is from `make pnr` (one unit with `make pnr-UNIT`). The units below we
 
 Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
-- A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
-- `make synth` has no figures for the target and the two routers, and the figures it has were not all taken with the same settings (see above).
-- The request router misses 1.875 ns. Timed with a 16-bit flit, its allocation path through a multicast stage's held outputs, the arbiters and the fork has -341 ps of setup slack before placement, and it must be split before layout. It had -610 ps before the room registers. The response router (one channel, no multicast) has +654 ps on the same kind of run.
-- `make pnr` has laid out only the cluster barrier and the scope unit, and both pass. The control unit's layout stops in clock-tree synthesis on hold (-142 ps at `u_errlog.node_extra_q[32]`, 2,323 endpoints). The worst endpoint is a register loaded straight from the `err_i` port, which suggests that the 40 ps minimum input delay does not cover the clock tree's insertion delay, but the path has not been traced. The other units have no layout in this release (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone. The request agent's reassembler (64,615 cells) and the request router's own module (about 156,000) are past that size even alone. The target's synthesis at 4 SMs did not finish.
-- `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
+- With 16 banks a bulk copy counted into a barrier whose word shares banks with the copy's data runs at 80% of the same copy without a barrier (24.6 against 30.5 B/cycle at 7 SMs, `copy_bandwidth`, `make test-top`), short of 90%. A 128-byte packet writes each bank twice at 16 banks, so the barrier's banks have no free cycle for the update's read and write-back. The 32-bank builds reach 99%.
+- The target misses 533 MHz by 2,828 ps before placement (`make synth-target`), and every path of the target with less than 190 ps of slack is still open. The worst path runs from the atomic pipeline's correct stage through the warp head's same-address hold, bank pick and merge offer, the arbiter's choice and grant chain, and the bank port multiplexer into a bank macro. The heads' bank requests must be registered ahead of the arbiter, or the grants ahead of the bank ports, which adds one cycle to a bank access and about one to the 23-cycle load.
+- The request router misses 1.875 ns. Its allocation path through a multicast stage's held outputs, the arbiters and the fork had -341 ps of setup slack before placement on a 16-port router with a 16-bit flit, timed outside `make synth` as the router document describes. Neither router has been run through `make synth` since its input buffers moved into RAM, and the request agent has not been run since its lane images and assembly register moved into their own modules.
+- `make synth` has not been run as one run with one set of settings, so the rows of its table come from runs of this and the previous release (see above). The budgets of paths that cross unit boundaries, with 375 ps outside each port, have not been shown to add up to one period, and the unit outputs that are not driven straight from a flop have not been listed.
+- `make pnr` has laid out only the cluster barrier and the scope unit, and both pass. The control unit's layout stops in clock-tree synthesis on hold (-142 ps at `u_errlog.node_extra_q[32]`, 2,323 endpoints). The worst endpoint is a register loaded straight from the `err_i` port, which suggests that the 40 ps minimum input delay does not cover the clock tree's insertion delay, but the path has not been traced. The bulk engine was not laid out, and the target's synthesis at 4 SMs, started before its submodules were kept, did not finish. The routers and the request agent are past 60,000 cells at 4 SMs and have not been split into parts that can be laid out alone, and the request router's own module (about 156,000 cells) is past that size even alone.
+- There is no gate-level test of the synthesized 4-SM, 64 KiB netlist and no start from unknown values in Icarus, because the netlist of every unit at that build does not exist yet.
+- A remote share of 0 does not hold remote traffic back at once after the share was lowered. After remote requests had waited on contended banks at share 4, a flood of local all-bank writes at share 0 let a remote store through within 13 to 16 cycles (an earlier form of `release_mixed_wait`, `make test-top`), because the deficit built up at the higher share carries over. The specification does not say what a change of the share does to it. The tests `fence_epoch`, `fence_bulk`, `cbar_pending` and `fence_reset` hold a store this way across rounds with share 4 in between, so their later rounds may not hold the store they mean to, and they do not check that they do.
+- The specification does not state which index a watchdog record carries for a fence or an exit (the design and `watchdog_limits` use 0), nor that the word of a poisoned copy source arrives as zero with good check bits and is not poisoned at the destination (`copy_poison` checks this reading).
+- `make formal` proves the cluster barrier, the FIFO, the slot ring and the multicast stage in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The Murphi pipeline model does not hold the bulk head's barrier update register.
+- Mutant M19 survives (`dv/known_failures.txt` gives the reason). M05 and M09 are waived as equivalent, each with its argument in the table. M03, M12 and M14 are proved equivalent by eqy, M17 is killed by the scope proof, and the rest are killed by their tests (`make mutants`).
 - CI (`make ci`) aims at 30 minutes on 8 cores and 90 minutes on 2 cores. From the table, the stages add up to about 160 to 200 CPU-minutes, so a 2-core machine needs about 90 to 100 minutes and likely misses its aim, while 8 cores should finish in 25 to 30 minutes. The estimate takes the 2-, 7- and 8-SM builds to be cut like the 4-SM build. The 16-SM build and tests, the default-build lint and the default-build elaboration were not measured in this release, and the estimate counts them at 35 to 45 CPU-minutes together. The mutant stage was run alone with two jobs and ended as `dv/known_failures.txt` expects, but `make ci` has not been run whole since the first-kill and shared-build changes. The litmus tests `order_sb`, `order_mp`, `order_cbar` and `order_txbar` take about 50 CPU seconds each at 4 SMs, on three builds and the coverage build.
-- `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). The figures above were taken before `watchdog_limits`, `copy_poison`, `release_mixed_wait`, `txbar_copy_wake` and `txbar_flip_park` were added, and the coverage target was not run again with them or with their new cover points.
-- Mutants: 30 rows were drawn, and M02 has left the table because its line is gone. M17, M19 and M20 survive (`dv/known_failures.txt` gives each reason). M07 and M18 were run on other copies of their text until the rows got anchors, and on the lines they were drawn on they are killed by `sizes` (through the node's flit-counter assertion) and `scope_cbar`. M15 is killed by the posted-failure test added to its row. M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy, and the rest are killed (`make mutants`).
