@@ -62,6 +62,7 @@ include dv/coverage/coverage.mk
 include model/model.mk
 include dv/mutants/mutants.mk
 include syn/pnr.mk
+include dv/gate/gate.mk
 
 # Lint every shipped build with Verilator and slang
 lint: $(addprefix lint-,$(SHIPPED_BUILDS))

@@ -127,7 +127,7 @@ The 16-SM design simulates at about 340 cycles per CPU second, most of it in the
 | Folder | Content |
 |---|---|
 | `rtl/` | RTL, file list `imd.f` and one `.f` per shipped build |
-| `dv/` | reference model, top-level testbench, unit testbenches, test cases, mutant table |
+| `dv/` | reference model, top-level testbench, unit testbenches, test cases, mutant table, netlist checks from X |
 | `model/` | Murphi protocol models |
 | `doc/` | specification (`interface.rst`), design review, unit documents, verification plan |
 | `sw/` | C register header |
@@ -213,6 +213,21 @@ Every row is from `make pnr` (one unit with `make pnr-UNIT`). The units below we
 | Response router (`imd_rsp_router`, 4 ports, 1 channel) | 77,993 | 56 | Past 60,000 cells. Each output buffer holds about 3,300 cells and the rest sits in the router's own module |
 | Request agent (`imd_req_agent`) | 210,322 | 11 | Past 60,000 cells. Its kept submodules are the coalescer (57,704 cells of its own), its address check (23,910) and gather stage (43,314), and the reassembler (64,615 of its own, past 60,000 even alone) with its context FIFO (2,816). The tracker and the rest of the agent hold 17,974 |
 
+### Netlists started from X
+
+`make xstart` starts the synthesized netlist of each unit from X in Icarus Verilog 13 and checks that it leaves reset with every control output known. `make xstart-UNIT` runs one unit (for example `make xstart-scope`), and `XSTART_UNITS` sets the list. The netlist is the 4-SM, 64 KiB one that the synthesis step of `make pnr` writes, and that step (`make pnr-synth-UNIT`) runs first, so the flow synthesizes the unit again only if the RTL has changed. The netlist is simulated with the ASAP7 standard-cell models of the flow (the RVT files under `platforms/asap7/verilog/stdcell` in `FLOW_HOME`), and RAM macros with the models in `dv/gate/imd_macros.v`. Every flop starts unknown. The unit's testbench in `dv/gate` holds reset for 5 cycles with every input idle (valids low, readies high, no cluster live), releases it between clock edges, and fails on the first X or Z bit of a control output in the first cycle after reset or in the 64 idle cycles after it. Each testbench lists the outputs it checks: valids, readies, requests, starts, busy and idle flags, the APB ready, error and interrupt, and the cluster maps that the control unit drives to every node. Data that goes with a valid is not checked. A missing tool, netlist or cell model, and an output whose width differs from the testbench's, fail the unit.
+
+| Unit | Cells | Flops with reset | Flops without reset | Control outputs checked | Result |
+|---|---|---|---|---|---|
+| Cluster barrier (`imd_cbar`) | 143 | 16 | 0 | 3 (12 bits) | pass |
+| Scope unit (`imd_scope`) | 6,173 | 807 | 0 | 12 (140 bits) | pass |
+| Control (`imd_ctrl`) | 14,060 | 2,504 | 0 | 6 (372 bits) | pass |
+| Transaction barriers (`imd_txbar`) | 9,097 | 147 | 1,249 | 7 (133 bits) | pass |
+| Multicast stage (`imd_mcast`, 4 ports) | 5,304 | 60 | 1,476 | 7 (72 bits) | pass |
+| Bulk engine (`imd_bulk`) | 33,542 | 238 | 5,261 | 10 (39 bits) | pass |
+
+The results and the outputs checked are from `make xstart`, and the cells and flops from the synthesis step it runs (`make pnr-synth-UNIT`). None of these units contains a RAM macro, so the macro models have not been run yet. The flops without reset hold data and masks that are loaded together with a reset valid or busy flag (the parked waits of the transaction barriers, the stage flits and destination masks of the multicast stage, and the packet buffer, command check stage and copy descriptors of the bulk engine), and none of them reached a checked output.
+
 ## Known issues
 
 Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
@@ -221,6 +236,7 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 - `make synth` has no figures for the target and the two routers, and the figures it has were not all taken with the same settings (see above).
 - The request router misses 1.875 ns. Timed with a 16-bit flit, its allocation path through a multicast stage's held outputs, the arbiters and the fork has -341 ps of setup slack before placement, and it must be split before layout. It had -610 ps before the room registers. The response router (one channel, no multicast) has +654 ps on the same kind of run.
 - `make pnr` has laid out only the cluster barrier and the scope unit, and both pass. The control unit's layout stops in clock-tree synthesis on hold (-142 ps at `u_errlog.node_extra_q[32]`, 2,323 endpoints). The worst endpoint is a register loaded straight from the `err_i` port, which suggests that the 40 ps minimum input delay does not cover the clock tree's insertion delay, but the path has not been traced. The other units have no layout in this release (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone. The request agent's reassembler (64,615 cells) and the request router's own module (about 156,000) are past that size even alone. The target's synthesis at 4 SMs did not finish.
+- The netlist checks run unit by unit. `make xstart` starts the cluster barrier, scope unit, control unit, transaction barriers, multicast stage and bulk engine of the 4-SM build from X, and every control output of each is known from the first cycle after reset. The target, both routers and the request agent have not been checked, and no model of a RAM macro has been run. No netlist of the whole 4-SM block exists yet, so neither the start from X of the whole block nor the top-level test on its netlist has been run.
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
 - CI (`make ci`) aims at 30 minutes on 8 cores and 90 minutes on 2 cores. From the table, the stages add up to about 160 to 200 CPU-minutes, so a 2-core machine needs about 90 to 100 minutes and likely misses its aim, while 8 cores should finish in 25 to 30 minutes. The estimate takes the 2-, 7- and 8-SM builds to be cut like the 4-SM build. The 16-SM build and tests, the default-build lint and the default-build elaboration were not measured in this release, and the estimate counts them at 35 to 45 CPU-minutes together. The mutant stage was run alone with two jobs and ended as `dv/known_failures.txt` expects, but `make ci` has not been run whole since the first-kill and shared-build changes. The litmus tests `order_sb`, `order_mp`, `order_cbar` and `order_txbar` take about 50 CPU seconds each at 4 SMs, on three builds and the coverage build.
 - `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). The figures above were taken before `watchdog_limits`, `copy_poison`, `release_mixed_wait`, `txbar_copy_wake` and `txbar_flip_park` were added, and the coverage target was not run again with them or with their new cover points.
