@@ -208,6 +208,10 @@ module imd_target_tb;
     end else begin
       $display("FAIL target_%s %s: %0d errors", test_name, config_name, test_errors);
       tests_failed++;
+      // Stop at once where only the first failure matters, as in a mutant run
+      if ($test$plusargs("stop_on_fail")) begin
+        $fatal(1, "target testbench stopped at its first failing test");
+      end
     end
   endtask
 
