@@ -30,6 +30,8 @@ RTL_F := rtl/imd.f
 SHIPPED_BUILDS := default 4sm_64k 8sm_nofeat 7sm_16b
 VERILATOR ?= verilator
 BUILD_JOBS ?= 2
+# Extra run arguments of the unit testbenches, for example +stop_on_fail in mutant runs
+TB_ARGS ?=
 VERILATOR_CORE_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique -O2
 VERILATOR_FLAGS := $(VERILATOR_CORE_FLAGS) --build-jobs $(BUILD_JOBS) -CFLAGS -O1
 

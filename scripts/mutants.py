@@ -512,7 +512,7 @@ def run_shared(rows, tree, timeout, key, slots):
     select_file = selector_package(work)
     for row in rows:
         replace_line(work, row, row["_number"], row["_guarded"])
-    env = dict(os.environ, BUILD=os.path.join(work, "build"), ROOT=work, TARGET_ARGS="+stop_on_fail")
+    env = dict(os.environ, BUILD=os.path.join(work, "build"), ROOT=work, TB_ARGS="+stop_on_fail")
 
     # Build once and check that the copy passes every test of its rows with no mutant selected
     with open(select_file, "w") as handle:
@@ -554,7 +554,7 @@ def run_shared(rows, tree, timeout, key, slots):
 
 def run_alone(row, tree, timeout):
     work = row["_work"]
-    env = dict(os.environ, BUILD=os.path.join(work, "build"), ROOT=work, TARGET_ARGS="+stop_on_fail")
+    env = dict(os.environ, BUILD=os.path.join(work, "build"), ROOT=work, TB_ARGS="+stop_on_fail")
     problem = lint(work)
     if problem is None:
         return row, "no verdict", "Verilator stopped without an error message", 0.0

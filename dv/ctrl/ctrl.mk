@@ -18,4 +18,4 @@ test-ctrl:
 	  --top-module imd_ctrl_tb --Mdir $(CTRL_BUILD) -o Vimd_ctrl_tb $(CTRL_SOURCES) \
 	  > $(CTRL_BUILD)/build.log 2>&1 || { tail -40 $(CTRL_BUILD)/build.log; exit 1; }
 	@echo "test-ctrl: running"
-	@$(CTRL_BUILD)/Vimd_ctrl_tb
+	@$(CTRL_BUILD)/Vimd_ctrl_tb $(TB_ARGS)

@@ -1254,4 +1254,16 @@ module imd_ctrl_harness
     done = 1'b1;
   end
 
+  // Stop at the first failed check where only the first failure matters, as in a mutant run
+  initial begin
+    if ($test$plusargs("stop_on_fail")) begin
+      forever begin
+        @(posedge clk);
+        if (model != null && model.errors != 0) begin
+          $fatal(1, "ctrl %s: stopped at its first failed check", Name);
+        end
+      end
+    end
+  end
+
 endmodule

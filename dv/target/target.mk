@@ -27,15 +27,12 @@ TARGET_CFLAGS := -O0 -msse2 -mfpmath=sse
 # copy, which made each test megabytes of C++; the unroll limit keeps those loops rolled
 TARGET_VERILATOR_FLAGS := --unroll-count 4
 
-# Extra run arguments, for example +stop_on_fail
-TARGET_ARGS ?=
-
 .PHONY: test-target
 
 test-target: $(foreach c,$(TARGET_RUN),$(TARGET_BUILD)/$(c)/Vimd_target_tb)
 	@failed=0; for c in $(TARGET_RUN); do \
 	  echo "test-target: running $$c"; \
-	  $(TARGET_BUILD)/$$c/Vimd_target_tb +seed=1 $(TARGET_ARGS) || failed=1; \
+	  $(TARGET_BUILD)/$$c/Vimd_target_tb +seed=1 $(TB_ARGS) || failed=1; \
 	done; exit $$failed
 
 $(TARGET_BUILD)/%/Vimd_target_tb: $(TARGET_DEPS)
