@@ -312,7 +312,8 @@ Synchronization, copies and exit
        one wake beat per flip with its mask, a wait woken by one copy while
        another copy still lands on the same banks (local reads after the
        wake must find the whole copy), a wait for the next phase parked
-       right after a flip with the atomic pipeline idle
+       right after a flip with the atomic pipeline idle, then the exit of
+       the block holding the barrier
      - ``txbar_early``, ``txbar_own_expect``, ``txbar_poison``,
        ``txbar_waiters``, ``txbar_wake_mask``, ``txbar_copy_wake``,
        ``txbar_flip_park``

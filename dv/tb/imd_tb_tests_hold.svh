@@ -674,6 +674,7 @@ task automatic test_txbar_flip_park();
   int unsigned peer;
   int unsigned barrier = BarrierBase;
   bit phase = 1'b0;
+  bit acked;
   copy_setup();
   owner = node[0].rank_map[node[0].size-1];
   peer = node[0].rank_map[0];
@@ -716,6 +717,12 @@ task automatic test_txbar_flip_park();
   wait_idle(3000, 20);
   expect_barrier(owner, barrier, barrier_value(!phase, 1, 1, 0), "barrier after the last flip");
   check_error_log("after the flips");
+
+  // Exit the block that holds the barrier. The last flip stays on the atomic pipeline's
+  // completion port, and the target must still report idle, or the exit never drains.
+  order_posted[owner] = StOk;
+  order_posted_either[owner] = 1'b0;
+  exit_block(owner, 500, acked);
 endtask
 
 `IMD_TB_TEST(watchdog_limits)
