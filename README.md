@@ -90,6 +90,8 @@ A mutant row names a make call, or `eqy` for an equivalence proof whose settings
     python3 scripts/mutants.py draw --unit scope --count 4 \
       --test "test-top CLUSTER_SMS=4 SMEM_KIB=64 TOP_ONLY=fences" rtl/imd_scope.sv
 
+Of the 30 rows drawn, M02 has left the table because its line is gone. M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy, M17 is killed by the scope proof, and every other row is killed by its tests (`make mutants`). M19 takes the last barrier flip again in every cycle until the atomic pipeline completes another operation, so the target never reports idle, and `txbar_flip_park` kills it by ending with the exit of the block that holds the barrier.
+
 The table gives the cost of the expensive jobs in CPU seconds (user and system), measured on this tree with one job at a time, or with two where a row says so. Every figure was taken while other builds loaded the machine, so the wall times were two to four times the CPU times and are left out. The rows marked as from the previous release were not measured again, among them every 16-SM job, and two of them give wall times.
 
 | Job | Make target | CPU time | Peak memory |
@@ -241,5 +243,4 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 - A remote share of 0 does not hold remote traffic back at once after the share was lowered. After remote requests had waited on contended banks at share 4, a flood of local all-bank writes at share 0 let a remote store through within 13 to 16 cycles (an earlier form of `release_mixed_wait`, `make test-top`), because the deficit built up at the higher share carries over. The specification does not say what a change of the share does to it. The tests `fence_epoch`, `fence_bulk`, `cbar_pending` and `fence_reset` hold a store this way across rounds with share 4 in between, so their later rounds may not hold the store they mean to, and they do not check that they do.
 - The specification does not state which index a watchdog record carries for a fence or an exit (the design and `watchdog_limits` use 0), nor that the word of a poisoned copy source arrives as zero with good check bits and is not poisoned at the destination (`copy_poison` checks this reading).
 - `make formal` proves the cluster barrier, the FIFO, the slot ring and the multicast stage in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The Murphi pipeline model does not hold the bulk head's barrier update register.
-- Mutant M19 survives (`dv/known_failures.txt` gives the reason). M05 and M09 are waived as equivalent, each with its argument in the table. M03, M12 and M14 are proved equivalent by eqy, M17 is killed by the scope proof, and the rest are killed by their tests (`make mutants`).
 - CI (`make ci`) aims at 30 minutes on 8 cores and 90 minutes on 2 cores. From the table, the stages add up to about 160 to 200 CPU-minutes, so a 2-core machine needs about 90 to 100 minutes and likely misses its aim, while 8 cores should finish in 25 to 30 minutes. The estimate takes the 2-, 7- and 8-SM builds to be cut like the 4-SM build. The 16-SM build and tests, the default-build lint and the default-build elaboration were not measured in this release, and the estimate counts them at 35 to 45 CPU-minutes together. The mutant stage was run alone with two jobs and ended as `dv/known_failures.txt` expects, but `make ci` has not been run whole since the first-kill and shared-build changes. The litmus tests `order_sb`, `order_mp`, `order_cbar` and `order_txbar` take about 50 CPU seconds each at 4 SMs, on three builds and the coverage build.
