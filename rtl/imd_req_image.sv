@@ -24,12 +24,14 @@ module imd_req_image
   lane_image_t [Buffers-1:0] image;
 
   // Write only the positions the beat fills
+  // Each buffer decodes its own enable, so that every write has a constant index. A write at
+  // the beat's buffer index inside the lane loop made a full-width multiplexer per byte.
   always_ff @(posedge clk) begin
-    if (write_i) begin
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
       for (int position = 0; position < LaneBytes; position++) begin
-        if (write_position_i[position]) begin
+        if (write_i && int'(write_buf_i) == buffer && write_position_i[position]) begin
           for (int lane = 0; lane < Lanes; lane++) begin
-            image[write_buf_i][lane][position] <= write_image_i[lane][position];
+            image[buffer][lane][position] <= write_image_i[lane][position];
           end
         end
       end

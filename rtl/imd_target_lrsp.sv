@@ -125,27 +125,31 @@ module imd_target_lrsp
   assign write_done_o = report && write[report_slot];
 
   // Data and poison need no reset; allocation clears them
+  // Each slot decodes its own enables, so that every write has a constant slot index. A write
+  // at the capture slot inside the lane loop made a multiplexer over every slot per lane.
   always_ff @(posedge clk) begin
-    if (alloc_i) begin
-      write[alloc_ptr]     <= alloc_write_i;
-      range_err[alloc_ptr] <= alloc_range_i;
-      poison[alloc_ptr]    <= '0;
-      data[alloc_ptr]      <= '0;
-      leader[alloc_ptr]    <= alloc_leader_i;
-    end
-    if (capture_valid) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (capture_lanes[lane]) begin
-          data[capture_slot][lane]   <= bank_data_i[capture_banks[lane]];
-          poison[capture_slot][lane] <= bank_poison_i[capture_banks[lane]];
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (alloc_i && alloc_ptr == SlotW'(slot)) begin
+        write[slot]     <= alloc_write_i;
+        range_err[slot] <= alloc_range_i;
+        poison[slot]    <= '0;
+        data[slot]      <= '0;
+        leader[slot]    <= alloc_leader_i;
+      end
+      if (capture_valid && capture_slot == SlotW'(slot)) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
+          if (capture_lanes[lane]) begin
+            data[slot][lane]   <= bank_data_i[capture_banks[lane]];
+            poison[slot][lane] <= bank_poison_i[capture_banks[lane]];
+          end
         end
       end
-    end
-    // A merge stands for every lane of its word
-    if (done_here) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (leader[done_i.slot][lane] == done_i.lane) begin
-          poison[done_i.slot][lane] <= done_i.poison;
+      // A merge stands for every lane of its word
+      if (done_here && done_i.slot == SlotW'(slot)) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
+          if (leader[slot][lane] == done_i.lane) begin
+            poison[slot][lane] <= done_i.poison;
+          end
         end
       end
     end
