@@ -1125,7 +1125,8 @@ error increments ``CE_COUNT``, whether it is held or counted.
      - SM that owns the item
      - SM that owns the item
      - Item class in bits 10:8 (0 tracker, 1 copy, 2 fence, 3 exit,
-       4 parked wait) and its index in bits 6:0 (tracker, copy or warp)
+       4 parked wait) and its index in bits 6:0 (tracker, copy or warp,
+       and 0 for a fence or an exit, of which each SM has one)
    * - 7
      - Posted-write error
      - Issuing SM
@@ -1738,8 +1739,9 @@ flits, each with the byte mask of the 16-byte chunks it carries, and the
 last flit of the copy is marked. The source and destination offsets may
 differ by any multiple of 16. Copies of one node may interleave, and no
 order between them or with the node's ordered requests is kept except
-through a barrier or a fence. A source word read with poison is copied as
-read, and the copy completes with ``StPoison``.
+through a barrier or a fence. A source word read with poison is written
+to the destination as zero with good check bits, so the destination holds
+no poison, and the copy completes with ``StPoison``.
 
 A multicast flit is forked to all its destinations in one cycle, once the
 request network holds an output credit for it at every one of them. A
