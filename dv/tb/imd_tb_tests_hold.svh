@@ -725,8 +725,116 @@ task automatic test_txbar_flip_park();
   exit_block(owner, 500, acked);
 endtask
 
+// Remote share lowered to 0 under a flood
+
+// Remote stores that had waited on the flooded banks at share 4 leave the arbiter with credit.
+// Once the share is 0, a new store to those banks must wait until the flood ends.
+localparam int unsigned ShareDropHold = 300;
+
+task automatic test_share_drop();
+  int unsigned members[$];
+  launch_one(largest_cluster(), 8, 8'h31);
+  members = litmus_clusters[0];
+  order_start();
+  for (int round = 0; round < 6; round++) begin
+    int unsigned writer = members[round%members.size()];
+    int unsigned target = members[(round+1)%members.size()];
+    int unsigned rank = order_rank_of(target);
+    int unsigned x = litmus_offset();
+    int unsigned stores = 4 + 3 * round;
+    logic [31:0] value = 32'h3c00_0000 | (round << 8);
+    int probes[$];
+    int demand_release;
+    int store_index;
+    int release_index;
+    int read_index;
+    int late_probes = 0;
+    longint first_new = Never;
+    longint stopped;
+    logic [31:0] seen;
+    tb_note($sformatf("round %0d: %0d stores from SM %0d wait on flooded SM %0d at share 4",
+                      round, stores, writer, target));
+    ref_share_word(target, x / 4);
+
+    // Make remote stores wait on the flooded banks at share 4
+    apb_write(RegRemoteShare, 4);
+    flood_start(target, 3000);
+    repeat (30) @(posedge clk);
+    for (int i = 0; i < int'(stores); i++) begin
+      instr_t in = word_access(OpStore, 0, rank, 0);
+      in.active = '1;
+      for (int l = 0; l < Lanes; l++) begin
+        in.lane_addr[l] = cluster_addr(rank, region_base(writer) + 2048 + 128 * (i % 8) + 4 * l);
+        in.data[0][l] = $urandom;
+      end
+      void'(order_push(writer, in));
+    end
+    demand_release = order_push(writer, fence_instr(OpFenceRel, 1, ScopeCluster));
+    order_wait(writer, demand_release, 5000, "release of the stores at share 4");
+
+    // Lower the share to 0 under a fresh flood that probes x, then store to x
+    flood_stop(target);
+    probe_flood(target, x / 4, 1200, probes);
+    apb_write(RegRemoteShare, 0);
+    repeat (10) @(posedge clk);
+    store_index = order_push(writer, word_access(OpStore, 1, rank, x, value));
+    release_index = order_push(writer, fence_instr(OpFenceRel, 2, ScopeCluster));
+    while (rec_accept(writer, store_index) == Never) @(posedge clk);
+    repeat (ShareDropHold) @(posedge clk);
+    if (lmem_q[target].size() == 0) begin
+      tb_error($sformatf("round %0d: the flood of SM %0d ended before the hold did", round, target));
+    end
+    stopped = cycle;
+    if (rec_complete(writer, release_index) != Never) begin
+      tb_error($sformatf("round %0d: cluster release of the store completed in cycle %0d, %0d cycles after the store was taken, while every bank of SM %0d was flooded at share 0",
+                         round, rec_complete(writer, release_index),
+                         rec_complete(writer, release_index) - rec_accept(writer, store_index),
+                         target));
+    end
+
+    // End the flood and let the store through
+    flood_stop(target);
+    order_wait(writer, release_index, 2000, "release after the flood");
+    wait_idle(5000, 20);
+
+    // Every probe of x ran inside the flood and must read the old value
+    foreach (probes[i]) begin
+      order_lrec_t rec;
+      if (probes[i] >= order_lrec[target].size()) continue;
+      rec = order_lrec[target][probes[i]];
+      if (rec.accept > rec_accept(writer, store_index) + 50) late_probes++;
+      if (rec.rsp.data[(x/4)%Lanes] == value && first_new == Never) first_new = rec.accept;
+    end
+    if (first_new != Never) begin
+      tb_error($sformatf("round %0d: probe taken in cycle %0d reads the remote store taken in cycle %0d, while every bank of SM %0d was flooded at share 0",
+                         round, first_new, rec_accept(writer, store_index), target));
+    end
+    if (late_probes < 10) begin
+      tb_error($sformatf("round %0d: only %0d probes ran after the store had time to arrive",
+                         round, late_probes));
+    end
+
+    // Read x once the flood has ended
+    read_index = order_lpush(target, local_word(x / 4, 1'b0));
+    order_lwait(target, read_index, 2000, "local read of x");
+    seen = order_lrec[target][read_index].rsp.data[0];
+    if (seen != value) begin
+      tb_error($sformatf("round %0d: x reads %h after the flood, expected %h", round, seen, value));
+    end
+    ref_unshare_word(target, x / 4, value);
+    tb_note($sformatf("round %0d: store taken in cycle %0d, held until the flood ended in cycle %0d, released in cycle %0d",
+                      round, rec_accept(writer, store_index), stopped,
+                      rec_complete(writer, release_index)));
+    order_sync();
+  end
+  apb_write(RegRemoteShare, 4);
+  order_active = 1'b0;
+  check_all_memory();
+endtask
+
 `IMD_TB_TEST(watchdog_limits)
 `IMD_TB_TEST(copy_poison)
 `IMD_TB_TEST(release_mixed_wait)
 `IMD_TB_TEST(txbar_copy_wake)
 `IMD_TB_TEST(txbar_flip_park)
+`IMD_TB_TEST(share_drop)
