@@ -329,6 +329,13 @@ Remote traffic cannot exceed one flit, eight words, per cycle, because the
 router delivers one flit per cycle, so a share above eight words per cycle
 gives remote traffic every word it offers.
 
+A share of 0 keeps the remote side from going first whatever the deficit,
+so from the cycle in which the share reaches the target, remote traffic
+gets only the banks that local traffic leaves free. A share lowered to any
+other value keeps the deficit earned at the old share. This is left as it
+is, because the clamp bounds the carried credit to 4 x ``BANKS`` bank
+cycles and it can only raise the remote share above its new minimum.
+
 Atomic pipeline
 ===============
 

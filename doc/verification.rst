@@ -203,6 +203,13 @@ Test plan
        remote loads and stores on 64 words that the owner's local port
        also reads and writes
      - ``local_remote``
+   * - Remote share lowered to 0
+     - Remote stores waiting on a target's flooded banks at share 4, then
+       the share written as 0 under a fresh flood of writes on every bank.
+       A new remote store must not be performed while the flood lasts
+       (local probes of the word and the store's cluster release) and must
+       be performed once the flood ends
+     - ``share_drop``
    * - ECC
      - Single-bit fault corrected, logged and scrubbed (second read clean),
        scrub against a newer store from the same SM and against the

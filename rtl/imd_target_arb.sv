@@ -232,7 +232,8 @@ module imd_target_arb
     end
   end
 
-  assign remote_first = deficit > 0;
+  // Ignore credit left from a higher share once the share is 0
+  assign remote_first = deficit > 0 && remote_share_i != '0;
 
 `ifndef SYNTHESIS
   banks_granted_once_a :

@@ -240,6 +240,5 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 - `make synth` has not been run as one run with one set of settings, so the rows of its table come from runs of this and the previous release (see above). The budgets of paths that cross unit boundaries, with 375 ps outside each port, have not been shown to add up to one period, and the unit outputs that are not driven straight from a flop have not been listed.
 - `make pnr` has laid out only the cluster barrier and the scope unit, and both pass. The control unit's layout stops in clock-tree synthesis on hold (-142 ps at `u_errlog.node_extra_q[32]`, 2,323 endpoints). The worst endpoint is a register loaded straight from the `err_i` port, which suggests that the 40 ps minimum input delay does not cover the clock tree's insertion delay, but the path has not been traced. The bulk engine was not laid out, and the target's synthesis at 4 SMs, started before its submodules were kept, did not finish. The routers and the request agent are past 60,000 cells at 4 SMs and have not been split into parts that can be laid out alone, and the request router's own module (about 156,000 cells) is past that size even alone.
 - The netlist checks run unit by unit. `make xstart` starts the cluster barrier, scope unit, control unit, transaction barriers, multicast stage and bulk engine of the 4-SM build from X, and every control output of each is known from the first cycle after reset. The target, both routers and the request agent have not been checked, and no model of a RAM macro has been run. No netlist of the whole 4-SM block exists yet, because the target, the routers and the request agent have no 4-SM netlist that fits the flow (see the layout section), so neither the start from X of the whole block nor the gate-level top-level test has been run.
-- A remote share of 0 does not hold remote traffic back at once after the share was lowered. After remote requests had waited on contended banks at share 4, a flood of local all-bank writes at share 0 let a remote store through within 13 to 16 cycles (an earlier form of `release_mixed_wait`, `make test-top`), because the deficit built up at the higher share carries over. The specification does not say what a change of the share does to it. The tests `fence_epoch`, `fence_bulk`, `cbar_pending` and `fence_reset` hold a store this way across rounds with share 4 in between, so their later rounds may not hold the store they mean to, and they do not check that they do.
 - `make formal` proves the cluster barrier, the FIFO, the slot ring and the multicast stage in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The Murphi pipeline model does not hold the bulk head's barrier update register.
 - CI (`make ci`) aims at 30 minutes on 8 cores and 90 minutes on 2 cores. From the table, the stages add up to about 160 to 200 CPU-minutes, so a 2-core machine needs about 90 to 100 minutes and likely misses its aim, while 8 cores should finish in 25 to 30 minutes. The estimate takes the 2-, 7- and 8-SM builds to be cut like the 4-SM build. The 16-SM build and tests, the default-build lint and the default-build elaboration were not measured in this release, and the estimate counts them at 35 to 45 CPU-minutes together. The mutant stage was run alone with two jobs and ended as `dv/known_failures.txt` expects, but `make ci` has not been run whole since the first-kill and shared-build changes. The litmus tests `order_sb`, `order_mp`, `order_cbar` and `order_txbar` take about 50 CPU seconds each at 4 SMs, on three builds and the coverage build.
