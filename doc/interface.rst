@@ -1455,6 +1455,12 @@ every bank cycle it asks for if that is fewer. At the ports you observe
 this as delivered remote words per window, compared with ``BANKS`` x
 1,000 x share / 16.
 
+A share of 0 holds remote traffic to the banks that local traffic leaves
+free from the cycle in which it reaches the target, whatever share was set
+before. A share lowered to another value keeps the credit that remote
+traffic earned at the old one, at most 4 x ``BANKS`` bank cycles, which
+can only give remote traffic more than the new share.
+
 Each node keeps up to ``TRACKERS`` requests in flight, one per flit, and
 stalls its issue port when they are all in use.
 

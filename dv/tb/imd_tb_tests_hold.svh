@@ -371,8 +371,7 @@ task automatic test_release_mixed_wait();
     drain_done[sm].delete();
   end
 
-  // Keep the remote share at 0 throughout. Remote requests that wait on contended banks at a
-  // higher share earn credit that later lets them through a flood at share 0.
+  // Keep the remote share at 0 throughout, so that no round depends on credit from another
   apb_write(RegRemoteShare, 0);
   for (int round = 0; round < 8; round++) begin
     imd_order_check check = new();
