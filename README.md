@@ -202,14 +202,14 @@ After the flow's final report, `syn/pnr_corners.tcl` writes the routed net count
 | Cluster barrier (`imd_cbar`) | 143 | 0 | 260 of 260 | 0 | +1,277.5 | 0.0 | +24.4 | +1,397.6 | 0.0 | +30.7 | 405 | 7.4% | pass |
 | Scope unit (`imd_scope`) | 6,173 | 0 | 7,247 of 7,247 | 0 | +713.0 | 0.0 | +42.6 | +937.1 | 0.0 | +28.7 | 3,964 | 21.7% | pass |
 | Control (`imd_ctrl`) | 14,060 | 0 | 19,588 of 19,588 | 0 | +455.0 | 0.0 | +26.4 | +1,000.7 | 0.0 | +27.2 | 8,103 | 29.2% | pass |
+| Multicast stage (`imd_mcast`, 4 ports) | 5,304 | 0 | 9,998 of 9,998 | 0 | +458.9 | 0.0 | +60.4 | +917.4 | 0.0 | +38.5 | 13,137 | 9.5% | pass |
 
-Every row is from `make pnr` (one unit with `make pnr-UNIT`). The cluster barrier and the scope unit were laid out before the port delays were referenced to a register's clock pin, and they were not run again. `make pnr-ctrl` took 80 minutes of stage time on a shared machine, 47 of them in detailed routing, which peaked at 7.6 GB. The units below were not laid out, and their cells come from the synthesis step of `make pnr`.
+Every row is from `make pnr` (one unit with `make pnr-UNIT`). The cluster barrier and the scope unit were laid out before the port delays were referenced to a register's clock pin, and they were not run again. On a shared machine, `make pnr-ctrl` took 80 minutes of stage time and `make pnr-mcast` 32, and detailed routing peaked at 7.6 and 8.5 GB. The units below were not laid out, and their cells come from the synthesis step of `make pnr`.
 
 | Unit | Cells | Macros | Reason |
 |---|---|---|---|
 | Bulk engine (`imd_bulk`) | 33,542 | 0 | Not laid out in this release. It has 4,975 port bits, so it is floorplanned at 13% utilization |
 | Transaction barriers (`imd_txbar`) | 9,097 | 0 | Not laid out in this release |
-| Multicast stage (`imd_mcast`, 4 ports) | 5,304 | 0 | Not laid out in this release |
 | Target with the atomic unit and transaction barriers (`imd_target`) | not finished | | Synthesis at 4 SMs did not finish in this release |
 | Request router (`imd_router`, 4 ports, 2 channels, multicast) | 174,316 | 64 | Past 60,000 cells. Its only submodules are the four output buffers of about 4,600 cells each, and the input buffers, allocator, multicast stage and crossbar sit in the router's own module |
 | Response router (`imd_rsp_router`, 4 ports, 1 channel) | 77,993 | 56 | Past 60,000 cells. Each output buffer holds about 3,300 cells and the rest sits in the router's own module |
@@ -222,7 +222,7 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 - A bulk copy counted into a transaction barrier whose word shares banks with the copy's data runs at 15.6 B/cycle, about half of link rate (`copy_bandwidth`, `make test-top`). The barrier updates are combined per 128-byte packet, but a bulk flit that sends an update retires only after the update has written back, and design-review row 14 asks for near link rate.
 - `make synth` has no figures for the target and the two routers, and the figures it has were not all taken with the same settings (see above).
 - The request router misses 1.875 ns. Timed with a 16-bit flit, its allocation path through a multicast stage's held outputs, the arbiters and the fork has -341 ps of setup slack before placement, and it must be split before layout. It had -610 ps before the room registers. The response router (one channel, no multicast) has +654 ps on the same kind of run.
-- `make pnr` has laid out the cluster barrier, the scope unit and the control unit, and all three pass. The bulk engine, the transaction barriers and the multicast stage have not been laid out (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone. The request agent's reassembler (64,615 cells) and the request router's own module (about 156,000) are past that size even alone. The target's synthesis at 4 SMs did not finish.
+- `make pnr` has laid out the cluster barrier, the scope unit, the control unit and the multicast stage, and all four pass. The bulk engine and the transaction barriers have not been laid out (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone. The request agent's reassembler (64,615 cells) and the request router's own module (about 156,000) are past that size even alone. The target's synthesis at 4 SMs did not finish.
 - `make formal` proves the cluster barrier in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The FIFO, the slot ring and the multicast stage have no proof. The scope unit's properties run only in the proof, not in a testbench.
 - CI (`make ci`) aims at 30 minutes on 8 cores and 90 minutes on 2 cores. From the table, the stages add up to about 160 to 200 CPU-minutes, so a 2-core machine needs about 90 to 100 minutes and likely misses its aim, while 8 cores should finish in 25 to 30 minutes. The estimate takes the 2-, 7- and 8-SM builds to be cut like the 4-SM build. The 16-SM build and tests, the default-build lint and the default-build elaboration were not measured in this release, and the estimate counts them at 35 to 45 CPU-minutes together. The mutant stage was run alone with two jobs and ended as `dv/known_failures.txt` expects, but `make ci` has not been run whole since the first-kill and shared-build changes. The litmus tests `order_sb`, `order_mp`, `order_cbar` and `order_txbar` take about 50 CPU seconds each at 4 SMs, on three builds and the coverage build.
 - `make coverage` counts only the 4-SM top-level tests by default (`COV_WITH_UNITS=1` adds the unit testbenches). The figures above were taken before `watchdog_limits`, `copy_poison`, `release_mixed_wait`, `txbar_copy_wake` and `txbar_flip_park` were added, and the coverage target was not run again with them or with their new cover points.
