@@ -1,14 +1,15 @@
 # Imst-DSM clock and port constraints
 
-# ASAP7 libraries are in picoseconds
-set clock_period 1875.0
-set input_max [expr {0.2 * $clock_period}]
+# ASAP7 libraries are in picoseconds. The flow hands ABC the value of the first line that sets
+# clk_period, so the name must stay.
+set clk_period 1875.0
+set input_max [expr {0.2 * $clk_period}]
 set input_min 40.0
-set output_max [expr {0.2 * $clock_period}]
+set output_max [expr {0.2 * $clk_period}]
 set output_min 0.0
 
 # Clock
-create_clock -name clk -period $clock_period [get_ports clk]
+create_clock -name clk -period $clk_period [get_ports clk]
 
 # Reference every port delay to the clock pin of a register of this unit. In the chip the
 # register on the other side of a port is clocked from the same tree, so after clock-tree

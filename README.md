@@ -187,7 +187,7 @@ The SDC sets the clock and gives every port other than the clock a maximum delay
 | Target with the atomic unit (`imd_target`) | 322,637 | 22,344 | 2,555,904 | −2,828 ps | `u_atomic/correct_stage_o[16]` to `u_banks/g_bank[16].u_sram.g_row[0].g_column[0].u_macro` |
 | Request router (`imd_router`, 16 ports, 2 channels, multicast) | not run | | | | |
 
-Every figure is from `make synth` (one unit with `make synth-UNIT`), but not from one run. The scope unit, transaction barriers, bulk engine, multicast stage and cluster barrier ran in the previous release, before small modules were flattened, and the control unit before the error log's extra counts grew from four to six bits. The target ran in this release with its submodules kept, and the target document breaks its cells and slack down by submodule. Neither router has been synthesized since its input buffers moved into RAM. Before that, the response router mapped to 588,518 cells and 47,552 flops with +64 ps of slack, and the router document gives the breakdown by submodule and the reasons for the change.
+Every figure is from `make synth` (one unit with `make synth-UNIT`), but not from one run. Every figure in this section and the next was taken while the SDC named its period so that the flow passed no clock period to ABC, so the mapping was not aimed at 1,875 ps. The SDC now names it `clk_period`, which the flow reads, and no unit has been synthesized again since. The scope unit, transaction barriers, bulk engine, multicast stage and cluster barrier ran in the previous release, before small modules were flattened, and the control unit before the error log's extra counts grew from four to six bits. The target ran in this release with its submodules kept, and the target document breaks its cells and slack down by submodule. Neither router has been synthesized since its input buffers moved into RAM. Before that, the response router mapped to 588,518 cells and 47,552 flops with +64 ps of slack, and the router document gives the breakdown by submodule and the reasons for the change.
 
 The request agent's lane images (8,192 bits) and assembly register (4,096 bits) have since been placed in modules of their own (`imd_req_image` and `imd_req_assembly`), so that the coalescer and the reassembler can each be laid out as a unit under the 60,000 cells that fit in 24 GB. Both stores stay in flops, because every write and every read spans all 32 lanes, which would leave a RAM 2 words deep for the images and 1 for the assembly register. The section "Storage" of the request agent document gives the reasons. Run again with the present settings on the design before this change, `make synth-req_agent` gave 210,740 cells, 23,276 flops, 45,056 RAM bits and +641 ps, with the reassembler at 65,452 cells of its own and the coalescer at 57,704. The run on the present design had not finished when this was written, so the request agent's row in the table is for the design before it.
 
