@@ -92,35 +92,32 @@ A mutant row names a make call, or `eqy` for an equivalence proof whose settings
 
 Of the 30 rows drawn, M02 has left the table because its line is gone. M05 and M09 are waived as equivalent, each with its argument in the table, because no proof of M09 finished on the whole coalescer. M03, M12 and M14 are proved equivalent by eqy, M17 is killed by the scope proof, and every other row is killed by its tests (`make mutants`). M19 takes the last barrier flip again in every cycle until the atomic pipeline completes another operation, so the target never reports idle, and `txbar_flip_park` kills it by ending with the exit of the block that holds the barrier.
 
-The table gives the cost of the expensive jobs in CPU seconds (user and system), measured on this tree with one job at a time, or with two where a row says so. Every figure was taken while other builds loaded the machine, so the wall times were two to four times the CPU times and are left out. The rows marked as from the previous release were not measured again, among them every 16-SM job, and two of them give wall times.
+`.ci/run` was run on two clean clones at once on this 8-core, 24 GB machine, one held to two cores (`taskset -c 0,1`, so `CI_JOBS` is 2) and one to the other six (`taskset -c 2-7`, 6 jobs). The two-core run was of the tree before `share_drop` was added, and the six-core run of this tree. Both passed with `copy_bandwidth` at 7 SMs as their only failure, which `dv/known_failures.txt` lists.
 
-| Job | Make target | CPU time | Peak memory |
-|---|---|---|---|
-| Top-level testbench build, 4 SMs | `make test-top` | 426 s | 2.3 GB |
-| The 65 tests of the 4-SM build | `make test-top` | 392 s | |
-| `order_sb`, `order_mp`, `order_cbar` and `order_txbar` at 4 SMs, each | `make test-top` | 46 to 54 s | |
-| `alltoall`, `share` and `copy_bandwidth` at 16 SMs (previous release) | `make test-top` | 90, 60 and 83 s | |
-| Coverage build, 4 SMs | `make coverage` | 485 s | |
-| The 65 tests of the coverage build | `make coverage` | 710 s | |
-| Router testbench, build and run | `make test-router` | 142 and 58 s | 1.1 GB |
-| Control testbench, build and run | `make test-ctrl` | 231 s | |
-| Cluster-barrier testbench, build and run | `make test-cbar` | 74 s | |
-| Lint of 4 SMs with 64 KiB | `make lint-4sm_64k` | 81 s | 0.8 GB |
-| Lint of 8 SMs without features | `make lint-8sm_nofeat` | 128 s | 1.5 GB |
-| Lint of 7 SMs with 16 banks | `make lint-7sm_16b` | 105 s | 1.3 GB |
-| Lint of the default build, 16 SMs (previous release, wall time) | `make lint-default` | 285 s | 3.0 GB |
-| Target testbench, both builds and runs (previous release) | `make test-target` | 287 s | 0.9 GB |
-| Formal proofs and their fault checks, two jobs (wall time) | `make formal` | 287 s | |
-| Elaboration of 4 SMs with 64 KiB | `make elab-4sm_64k` | 144 s | 0.9 GB |
-| Mutants, the whole stage with two jobs (1,488 s wall) | `make ci CI_STAGES=mutants CI_JOBS=2` | 2,687 s | |
-| Mutants, 4-SM shared build and its baseline of 25 tests | `make mutants` | 802 s | |
-| Mutants, a killed 4-SM row | `make mutants` | 0.5 to 51 s | |
-| Mutants, a surviving 4-SM row (M17, M19, M20) | `make mutants` | 91, 65 and 63 s | |
-| Mutants, control build and baseline, then each row | `make mutants` | 169 s, then 42 to 59 s | |
-| Mutants, target build and baseline, then each row | `make mutants` | 166 s, then 0.9 to 165 s | |
-| Mutants, router build and baseline, then each row | `make mutants` | 164 s, then 0.1 to 36 s | |
-| Mutants, cluster-barrier build and baseline | `make mutants` | 81 s | |
-| Mutants, eqy proofs of M12, M14 and M03 | `make mutants` | 192, 22 and 7 s | |
+| Stage | Wall, 2 cores | CPU, 2 cores | Wall, 6 cores | CPU, 6 cores |
+|---|---|---|---|---|
+| `test` | 4,904 s | 5,704 s | 1,602 s | 5,259 s |
+| `mutants` | 2,092 s | 2,083 s | 1,318 s | 1,892 s |
+| `coverage` | 973 s | 971 s | 1,085 s | 1,147 s |
+| `lint` | 459 s | 459 s | 449 s | 506 s |
+| `elab` | 350 s | 350 s | 326 s | 325 s |
+| `formal` | 176 s | 177 s | 165 s | 164 s |
+| `make ci` as a whole | 4,905 s (82 min) | 9,743 s | 1,602 s (27 min) | 9,293 s |
+
+The stages run side by side, so the whole takes as long as its longest stage. Both runs are within CI's aims of 90 minutes on 2 cores and 30 minutes on 8. The largest jobs of the six-core run, in CPU seconds, were these.
+
+| Job | Make target | CPU time |
+|---|---|---|
+| Top-level testbench builds of 16, 7, 8 and 2 SMs | `make test-top` | 1,097, 603, 540 and 354 s |
+| Coverage build, 4 SMs, and its 71 tests | `make coverage` | 619 and 524 s |
+| The tests of the 16-, 7-, 8- and 2-SM builds | `make test-top` | 607, 644, 604 and 106 s |
+| `order_sb`, `order_mp`, `order_cbar` and `order_txbar`, each | `make test-top` | 43 to 74 s |
+| Mutants, 4-SM shared build and its baseline | `make mutants` | 688 s |
+| Mutants, control, target, router and cluster-barrier builds with their baselines | `make mutants` | 141, 147, 186 and 66 s |
+| Mutants, all 29 rows after their builds | `make mutants` | 440 s, the eqy proof of M12 170 s of it |
+| Elaboration of 4 and 16 SMs, measured alone | `make elab` | 78 and 246 s |
+
+Elaboration took more than 25 CPU-minutes for each build until the request agent's lane images and the target's local response slots were written with a constant index. Each had been written at a variable buffer or slot index inside a loop over lanes, and the slang frontend turned every such write into a multiplexer across the whole store. The unit testbenches of the target and control units stop at their first failure when the mutant script passes `TB_ARGS=+stop_on_fail`, so a killed row no longer runs the rest of the testbench.
 
 The 16-SM design simulates at about 340 cycles per CPU second, most of it in the nodes' own logic, so the 16-SM build runs only the tests that need sixteen SMs.
 
@@ -158,7 +155,7 @@ Figures from the runs named in the last column. The top-level figures are measur
 | Target alone, 64 bulk flits counted into a barrier on their banks, against the same flits uncounted | 90% | 94.4% at 32 banks, 79.1% at 16 banks | `make test-target` (`txbar_bulk_rate`) |
 | Router alone, 16 ports, 2 channels, uniform destinations in four-flit bursts | 0.75 flit per cycle per input | 0.793 | `make test-router` |
 | Router alone, 16 ports, permutation | 0.90 | 1.000 | `make test-router` |
-| RTL lines and branches hit by the 4-SM top-level tests, and test-plan cover points | 90%, 90% and every point | 99.3%, 97.2%, 87 of 87 | `make coverage` |
+| RTL lines and branches hit by the 4-SM top-level tests, and test-plan cover points | 90%, 90% and every point | 99.6%, 98.7%, 95 of 95 (71 tests) | `make coverage` |
 | Message protocol model, 3 SMs and 2 addresses | no error | 569,179 states, no error | `make model` |
 | Atomic pipeline model | no error | 1,115,287 states, no error | `make model` |
 
@@ -243,4 +240,3 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 - `make pnr` has laid out the cluster barrier, the scope unit, the control unit and the multicast stage, and all four pass. The bulk engine and the transaction barriers have not been laid out (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone. The request agent's reassembler (64,615 cells) and the request router's own module (about 156,000) are past that size even alone. The target's synthesis at 4 SMs, started before its submodules were kept, did not finish. The cluster barrier and the scope unit were laid out before the port delays were referenced to a register's clock pin, and have not been laid out again.
 - The netlist checks run unit by unit. `make xstart` starts the cluster barrier, scope unit, control unit, transaction barriers, multicast stage and bulk engine of the 4-SM build from X, and every control output of each is known from the first cycle after reset. The target, both routers and the request agent have not been checked, and no model of a RAM macro has been run. No netlist of the whole 4-SM block exists yet, because the target, the routers and the request agent have no 4-SM netlist that fits the flow (see the layout section), so neither the start from X of the whole block nor the gate-level top-level test has been run.
 - `make formal` proves the cluster barrier, the FIFO, the slot ring and the multicast stage in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The Murphi pipeline model does not hold the bulk head's barrier update register.
-- CI (`make ci`) aims at 30 minutes on 8 cores and 90 minutes on 2 cores. From the table, the stages add up to about 160 to 200 CPU-minutes, so a 2-core machine needs about 90 to 100 minutes and likely misses its aim, while 8 cores should finish in 25 to 30 minutes. The estimate takes the 2-, 7- and 8-SM builds to be cut like the 4-SM build. The 16-SM build and tests, the default-build lint and the default-build elaboration were not measured in this release, and the estimate counts them at 35 to 45 CPU-minutes together. The mutant stage was run alone with two jobs and ended as `dv/known_failures.txt` expects, but `make ci` has not been run whole since the first-kill and shared-build changes. The litmus tests `order_sb`, `order_mp`, `order_cbar` and `order_txbar` take about 50 CPU seconds each at 4 SMs, on three builds and the coverage build.
