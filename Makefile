@@ -136,11 +136,12 @@ $(addprefix ci-,$(CI_STAGES)): ci-%:
 	exit $$status
 
 # Synthesize each unit on ASAP7 with the OpenROAD flow and time it at the slow corner. FLOW_HOME
-# names the flow scripts' folder and comes from the environment.
+# names the flow scripts' folder and comes from the environment. The flow runs with one job,
+# because its rule for the Yosys netlist names two files and a parallel make runs it twice.
 SYNTH_WORK := $(BUILD)/syn
 SYNTH_UNITS ?= req_agent target req_router rsp_router ctrl \
   $(foreach u,scope txbar bulk mcast cbar,$(if $(wildcard rtl/imd_$(u).sv),$(u)))
-SYNTH_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+SYNTH_FLOW = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(SYNTH_WORK) SYNTH_UNIT=$*
 
 synth: $(addprefix synth-,$(SYNTH_UNITS))

@@ -89,9 +89,8 @@ the coalescer's 12,911 flip-flops, and with their write and buffer
 select they leave the coalescer for ``imd_req_image``. The assembly
 register and its beat select leave the reassembler for
 ``imd_req_assembly``. A module is laid out as its own unit only if
-synthesis keeps it (``SYNTH_MINIMUM_KEEP_SIZE``). The lane images are
-well above that size. The assembly register is near it, so the next
-synthesis run must show that it is kept. The aim is to keep the
+synthesis keeps it (``SYNTH_MINIMUM_KEEP_SIZE``), and ``make synth``
+kept neither of the two (next section). The aim is to keep the
 coalescer and bring the reassembler under the 60,000 cells that fit a
 layout run in 24 GB. Before the change the coalescer had 57,704 cells of
 its own and the reassembler 65,452 (next section).
@@ -112,8 +111,7 @@ Synthesis
 =========
 
 You can synthesize the agent alone with ``make synth-req_agent``. On
-the default build (16 SMs, 64 trackers) and with the present
-``syn/config.mk``, the design before the stores moved gave the figures
+the default build (16 SMs, 64 trackers) ``make synth`` gave the figures
 below. Cells are each module's own and exclude the RAM macros. The
 tracker is flattened into the agent and the walk queue into the
 reassembler.
@@ -127,23 +125,23 @@ reassembler.
      - Flip-flops
      - RAM bits
    * - ``imd_req_agent`` with ``imd_req_tracker``
-     - 17,944
+     - 17,949
      - 3,202
      - 0
-   * - ``imd_req_coalesce``
-     - 57,704
-     - 12,911
+   * - ``imd_req_coalesce`` with ``imd_req_image``
+     - 65,781
+     - 12,887
      - 0
    * - ``imd_req_check``
-     - 23,515
+     - 23,547
      - 766
      - 0
    * - ``imd_req_gather``
-     - 43,314
+     - 28,392
      - 257
      - 0
-   * - ``imd_req_reassemble``
-     - 65,452
+   * - ``imd_req_reassemble`` with ``imd_req_assembly``
+     - 53,673
      - 5,574
      - 24,576
    * - Context queue (``imd_req_ram_fifo``)
@@ -151,14 +149,19 @@ reassembler.
      - 566
      - 20,480
    * - Total
-     - 210,740
-     - 23,276
+     - 192,153
+     - 23,252
      - 45,056
 
-The worst setup slack was +641 ps at the slow corner, on the context
-queue's read pointer. The reassembler was the one module above 60,000
-cells. ``make synth-req_agent`` on the present design had not finished
-when this was written, so its figures per module are still open. The
-top-level tests (``make test-top``) pass on the 4-, 2- and 7-SM builds,
-and the uncontended 128-byte ``dsm.ld`` still takes 23 cycles against
-the specification's 30 (``latency``).
+The worst setup slack is +447 ps at the slow corner, from the
+coalescer's working state to the posted-failure status output. The
+reassembler is now under 60,000 cells. Synthesis did not keep
+``imd_req_image`` or ``imd_req_assembly`` as modules of their own, so
+the lane images sit in the coalescer, which is above 60,000 cells. To
+lay out the coalescer as a unit, ``imd_req_image`` must carry the
+``keep_hierarchy`` attribute, as the target's parts do. Before the
+stores moved, the agent mapped to 210,740 cells with +641 ps, the
+coalescer to 57,704 cells of its own, the gather stage to 43,314 and
+the reassembler to 65,452. The top-level tests (``make test-top``) pass
+on the 4-, 2- and 7-SM builds, and the uncontended 128-byte ``dsm.ld``
+still takes 23 cycles against the specification's 30 (``latency``).

@@ -144,11 +144,14 @@ ends at the write ports of the output RAMs.
 In the previous release the worst path of the response router in
 ``make synth`` ran from an output's bank count through its room, the
 allocation and the pop into an input FIFO's count, with 64 ps of setup
-slack before placement at the slow corner. ``make synth`` has not been
-run on this version. The allocation logic does not depend on the flit
-width, so it was timed on 16-port routers with a 16-bit flit, synthesized
-and timed by the flow with ``syn/config.mk``, ``syn/imd.sdc`` and
-``syn/timing.tcl`` on a wrapper top that is not part of the project.
+slack before placement at the slow corner. In ``make synth`` of this
+version the response router has +336 ps, on a path from an input FIFO's
+read pointer into an output's room register, and the request router has
+-459 ps, on the multicast path described below. The allocation logic
+does not depend on the flit width, so it was also timed on 16-port
+routers with a 16-bit flit, synthesized and timed by the flow with
+``syn/config.mk``, ``syn/imd.sdc`` and ``syn/timing.tcl`` on a wrapper
+top that is not part of the project.
 
 .. list-table:: Setup slack before placement at the slow corner, 16-bit flit
    :header-rows: 1
@@ -415,8 +418,10 @@ are the FIFO of destinations of each input (741 cells, 146 flops), the
 output port (3,487 cells, 204 flops, 14 macros) and the crossbar
 (122,368 cells), and each input adds seven buffer macros. With the
 arbiters they add up to 211,328 cells, without the allocation logic, the
-ages and the pointers, against the 588,518 cells of the unit before. The
-unit as a whole has not been synthesized again.
+ages and the pointers, against the 588,518 cells of the unit before.
+``make synth`` maps the whole response router to 210,841 cells, 6,256
+flops and 494,592 RAM bits, and the request router (two channels and
+multicast) to 296,670 cells, 11,776 flops and 565,248 RAM bits.
 
 Reset
 =====

@@ -857,10 +857,15 @@ Known limitations
   write-back in every four cycles. Any slot for the update meets the data
   once, and a counted bulk stream runs at about 80 % of the uncounted
   one.
-* The target misses 533 MHz by 2,828 ps before placement
-  (``make synth-target``). The worst path starts at the correct stage of
-  the atomic pipeline, runs through the warp head's same-address hold,
-  bank pick and merge offer, then through the arbiter's choice of the
-  operation and its grant chain, and ends at a bank macro. The heads'
-  requests must be registered ahead of the arbiter, or the grant
-  registered ahead of the bank ports, to cut this chain.
+* The target misses 533 MHz by 2,823 ps before placement
+  (``make synth``). The worst path starts at the correct stage of the
+  atomic pipeline, runs through the warp head's same-address hold, bank
+  pick and merge offer, then through the arbiter's choice of the
+  operation and its grant chain, and ends at a bank macro. A design
+  that registered the bank ports and every head's grants, with a fourth
+  local response slot, left -2,559 ps (``make synth-target``), with the
+  worst path from the own-rank response slots through the merge into
+  the arbiter's deficit and the arbiter alone 1,274 ps short. It failed
+  a 7-SM top-level test (``copy_reset``) on a multicast stage assertion
+  and was not kept. Closing the clock needs the arbiter's choice split
+  over two cycles as well as registered grants.

@@ -6,7 +6,9 @@ PNR_UNITS ?= cbar scope ctrl bulk txbar mcast target
 # Units past about 60,000 cells, which need more memory than one build machine has. They fail
 # make pnr until they are split into parts that are laid out alone.
 PNR_TOO_LARGE := req_router rsp_router req_agent
-PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+
+# Run the flow with one job, as make synth does
+PNR_FLOW = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(PNR_WORK) SYNTH_BUILD=4sm_64k SYNTH_UNIT=$*
 PNR_LOGS = $(PNR_WORK)/logs/asap7/imd/$*
 

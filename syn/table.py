@@ -18,6 +18,11 @@ TOPS = {
     "cbar": "imd_cbar",
 }
 MACRO = re.compile(r"fake(?:ram7|regfile)_(\d+)x(\d+)$")
+# Instances of each unit in the default build, for the sum over the block. The transaction
+# barriers sit inside the target and the multicast stage inside the request router.
+SMS = 16
+INSTANCES = {"req_agent": SMS, "target": SMS, "bulk": SMS, "scope": SMS, "req_router": 1,
+             "rsp_router": 1, "ctrl": 1, "cbar": 1, "txbar": 0, "mcast": 0}
 FLOP = re.compile(r"^(DFF|ASYNC_DFF)")
 ROW = re.compile(r"^\s+(\d+)\s+(?:[\d.]+(?:E[+-]\d+)?|-)\s+(\S+)$")
 
@@ -82,9 +87,10 @@ def main():
     work = Path(sys.argv[1])
     units = sys.argv[2:]
     print("make synth, ASAP7 slow corner, 1.875 ns clock, data pins only")
-    print(f"| {'Unit':<12} | {'Cells':>9} | {'Flops':>7} | {'RAM bits':>9} | {'Slack (ps)':>10} "
-          f"| Worst setup path |")
-    print(f"|{'-' * 14}|{'-' * 11}|{'-' * 9}|{'-' * 11}|{'-' * 12}|---|")
+    print(f"| {'Unit':<12} | {'Instances':>9} | {'Cells':>9} | {'Flops':>7} | {'RAM bits':>9} "
+          f"| {'Slack (ps)':>10} | Worst setup path |")
+    print(f"|{'-' * 14}|{'-' * 11}|{'-' * 11}|{'-' * 9}|{'-' * 11}|{'-' * 12}|---|")
+    sums = [0, 0, 0]
     for unit in units:
         reports = work / "reports" / "asap7" / "imd" / unit
         top = TOPS.get(unit)
@@ -100,8 +106,13 @@ def main():
                 macros += number
                 ram_bits += number * int(macro.group(1)) * int(macro.group(2))
         slack, start, end = timing(read(reports / "synth_timing.txt"), unit)
-        print(f"| {unit:<12} | {total - macros:>9,} | {flops:>7,} | {ram_bits:>9,} | {slack:>10.1f} "
-              f"| {start} to {end} |")
+        count = INSTANCES[unit]
+        for index, value in enumerate((total - macros, flops, ram_bits)):
+            sums[index] += count * value
+        print(f"| {unit:<12} | {count if count else 'inside':>9} | {total - macros:>9,} | {flops:>7,} "
+              f"| {ram_bits:>9,} | {slack:>10.1f} | {start} to {end} |")
+    print(f"| {'block':<12} | {'':>9} | {sums[0]:>9,} | {sums[1]:>7,} | {sums[2]:>9,} | {'':>10} "
+          f"| units listed, each times its instances |")
 
 
 if __name__ == "__main__":

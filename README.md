@@ -169,24 +169,27 @@ Yosys reads the RTL with `read_slang` (`SYNTH_HDL_FRONTEND = slang`, `SYNTH_ARGS
 
 The SDC sets the clock and gives every port other than the clock a maximum delay of 375 ps (20% of the period) and a minimum of 40 ps at the inputs and 0 ps at the outputs. The port delays are referenced to the clock pin of one of the unit's registers rather than to the clock edge, because in the chip the register on the other side of a port is clocked from the same tree. After clock-tree synthesis both ends of a port path then see the tree's insertion delay, for setup and hold alike. Before it the pin sits on the clock edge, so the synthesis figures below are the same as with delays against the edge. Timing is OpenSTA on the synthesized netlist without wire parasitics. Recovery and removal checks are left out, because the reset net is unbuffered until placement, so the figures cover data pins only.
 
-`make synth` prints the table below from the flow's own reports (`synth_stat.txt` from Yosys and `synth_timing.txt` from OpenSTA) and fails if a report or a section is missing. Cells exclude the RAM macros, and RAM bits count the macros' capacity. Slack is the worst setup slack at the slow corner.
+`make synth` prints the table below from the flow's own reports (`synth_stat.txt` from Yosys and `synth_timing.txt` from OpenSTA) and fails if a report or a section is missing. Cells exclude the RAM macros, and RAM bits count the macros' capacity. Slack is the worst setup slack at the slow corner. The last row sums the units, each times its instances in the 16-SM block. The transaction barriers are part of the target and the multicast stage part of the request router, so their rows are not added again, and the glue in the node and the top (credit counters, the local arbiters, the local memory multiplexer, the exit unit and the reset synchronizer) is not in the sum.
 
-| Unit | Cells | Flops | RAM bits | Worst setup slack | Worst setup path |
-|---|---|---|---|---|---|
-| Request agent (`imd_req_agent`), before the lane images and assembly register moved into their own modules | 210,740 | 23,276 | 45,056 | +641 ps | `u_reassemble/u_ctx_fifo/head_count[1]` to `u_reassemble/u_ctx_fifo/read_ptr[0]` |
-| Response router (`imd_router`, 16 ports, 1 channel) | not run | | | | |
-| Scope unit (`imd_scope`) | 8,128 | 970 | 0 | +859 ps | `node_id_i[3]` to `u_count/count[12]` |
-| Transaction barriers (`imd_txbar`) | 9,236 | 1,395 | 0 | +738 ps | `done_i[101]` to `wait_start_o[54]` |
-| Bulk engine (`imd_bulk`) | 33,496 | 5,507 | 0 | +449 ps | `stream_copy_q[0]` to `read_o[1673]` |
-| Multicast stage (`imd_mcast`, 16 ports) | 30,525 | 6,720 | 0 | +766 ps | `first_i[93]` to `load_o[13]` |
-| Cluster barrier (`imd_cbar`) | 2,222 | 112 | 0 | +1,147 ps | `node_cfg_i[616]` to `group_q[24]` |
-| Control (`imd_ctrl`) | 20,441 | 4,089 | 0 | +505 ps | `u_errlog/node_extra_q[4]` to `u_errlog/node_ce_count_q[8]` |
-| Target with the atomic unit (`imd_target`) | 322,637 | 22,344 | 2,555,904 | −2,828 ps | `u_atomic/correct_stage_o[16]` to `u_banks/g_bank[16].u_sram.g_row[0].g_column[0].u_macro` |
-| Request router (`imd_router`, 16 ports, 2 channels, multicast) | not run | | | | |
+| Unit | Instances | Cells | Flops | RAM bits | Worst setup slack | Worst setup path |
+|---|---|---|---|---|---|---|
+| Request agent (`imd_req_agent`) | 16 | 192,153 | 23,252 | 45,056 | +447 ps | `u_coalesce/work` to `posted_fail_status_o[0]` |
+| Target with the atomic unit and transaction barriers (`imd_target`) | 16 | 317,126 | 22,420 | 2,555,904 | −2,823 ps | `u_atomic/correct_stage_o[16]` to the bank 9 macro (`u_banks/g_bank[9].u_sram.g_row[0].g_column[0].u_macro`) |
+| Request router (`imd_router`, 16 ports, 2 channels, multicast) | 1 | 296,670 | 11,776 | 565,248 | −459 ps | `g_mcast.u_mcast/holder_o[243]` to `g_output[13].u_output/room_o[0]` |
+| Response router (`imd_router`, 16 ports, 1 channel) | 1 | 210,841 | 6,256 | 494,592 | +336 ps | `u_router/g_input[15].g_channel[0].u_fifo.read_ptr[2]` to `u_router/g_output[6].u_output/room_o` |
+| Control (`imd_ctrl`) | 1 | 48,510 | 8,898 | 0 | +462 ps | `u_errlog.node_q[569]` to `u_errlog.node_ce_count_q[9]` |
+| Scope unit (`imd_scope`) | 16 | 7,890 | 975 | 0 | +874 ps | `local_write_done_i` to `u_count.count[83]` |
+| Transaction barriers (`imd_txbar`) | in the target | 9,236 | 1,395 | 0 | +738 ps | `done_i[101]` to `wait_start_o[54]` |
+| Bulk engine (`imd_bulk`) | 16 | 32,983 | 5,499 | 0 | +390 ps | `stream_copy_q[0]` to `read_o[1681]` |
+| Multicast stage (`imd_mcast`, 16 ports) | in the request router | 30,525 | 6,720 | 0 | +766 ps | `first_i[93]` to `load_o[13]` |
+| Cluster barrier (`imd_cbar`) | 1 | 2,222 | 112 | 0 | +1,147 ps | `node_cfg_i[616]` to `group_q[24]` |
+| Whole block, units times instances | | 9,360,675 | 861,378 | 42,675,200 | | |
 
-Every figure is from `make synth` (one unit with `make synth-UNIT`), but not from one run. Every figure in this section and the next was taken while the SDC named its period so that the flow passed no clock period to ABC, so the mapping was not aimed at 1,875 ps. The SDC now names it `clk_period`, which the flow reads, and no unit has been synthesized again since. The scope unit, transaction barriers, bulk engine, multicast stage and cluster barrier ran in the previous release, before small modules were flattened, and the control unit before the error log's extra counts grew from four to six bits. The target ran in this release with its submodules kept, and the target document breaks its cells and slack down by submodule. Neither router has been synthesized since its input buffers moved into RAM. Before that, the response router mapped to 588,518 cells and 47,552 flops with +64 ps of slack, and the router document gives the breakdown by submodule and the reasons for the change.
+Every row is from one `make synth` run of this release, with the settings above and the 1,875 ps target handed to ABC. In that run two copies of the flow's Yosys step ran for each unit, because the flow's rule for the netlist names two files and the parallel make started it twice. The second copy of the target's step was stopped after the first had written the netlist, and `make synth-target` then timed that netlist. The flow now runs with one job. On a machine shared with other runs the target's Yosys step took 1 hour 58 minutes, 54 of them in ABC. The target document breaks the target's cells and slack down by submodule.
 
-The request agent's lane images (8,192 bits) and assembly register (4,096 bits) have since been placed in modules of their own (`imd_req_image` and `imd_req_assembly`), so that the coalescer and the reassembler can each be laid out as a unit under the 60,000 cells that fit in 24 GB. Both stores stay in flops, because every write and every read spans all 32 lanes, which would leave a RAM 2 words deep for the images and 1 for the assembly register. The section "Storage" of the request agent document gives the reasons. Run again with the present settings on the design before this change, `make synth-req_agent` gave 210,740 cells, 23,276 flops, 45,056 RAM bits and +641 ps, with the reassembler at 65,452 cells of its own and the coalescer at 57,704. The run on the present design had not finished when this was written, so the request agent's row in the table is for the design before it.
+Every unit but the target and the request router has at least 190 ps of slack, a tenth of the period, before placement. The target's worst path runs from the atomic pipeline's correct stage through the warp head's same-address hold, bank pick and merge offer, the arbiter's choice and grant chain, and the bank port multiplexer into a bank macro. The request router's runs from a multicast stage's held outputs through the allocation into an output's room register, as the router document describes. Both are in the known issues.
+
+Both routers now keep their input buffers in RAM. The response router fell from 588,518 cells and 47,552 flops before that change to 210,841 cells and 6,256 flops, and the router document gives the breakdown by submodule and the reasons. The request agent's lane images (8,192 bits) and assembly register (4,096 bits) sit in modules of their own (`imd_req_image` and `imd_req_assembly`), so that the coalescer and the reassembler can each be laid out as a unit. Both stores stay in flops, because every write and every read spans all 32 lanes, which would leave a RAM 2 words deep for the images and 1 for the assembly register. The section "Storage" of the request agent document gives the reasons.
 
 ## Layout with `make pnr`
 
@@ -234,9 +237,9 @@ The results and the outputs checked are from `make xstart`, and the cells and fl
 Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
 - With 16 banks a bulk copy counted into a barrier whose word shares banks with the copy's data runs at 80% of the same copy without a barrier (24.6 against 30.5 B/cycle at 7 SMs, `copy_bandwidth`, `make test-top`), short of 90%. A 128-byte packet writes each bank twice at 16 banks, so the barrier's banks have no free cycle for the update's read and write-back. The 32-bank builds reach 99%.
-- The target misses 533 MHz by 2,828 ps before placement (`make synth-target`), and every path of the target with less than 190 ps of slack is still open. The worst path runs from the atomic pipeline's correct stage through the warp head's same-address hold, bank pick and merge offer, the arbiter's choice and grant chain, and the bank port multiplexer into a bank macro. The heads' bank requests must be registered ahead of the arbiter, or the grants ahead of the bank ports, which adds one cycle to a bank access and about one to the 23-cycle load.
-- The request router misses 1.875 ns. Its allocation path through a multicast stage's held outputs, the arbiters and the fork had -341 ps of setup slack before placement on a 16-port router with a 16-bit flit, timed outside `make synth` as the router document describes. Neither router has been run through `make synth` since its input buffers moved into RAM, and the request agent has not been run since its lane images and assembly register moved into their own modules.
-- `make synth` has not been run as one run with one set of settings, so the rows of its table come from runs of this and the previous release (see above). The budgets of paths that cross unit boundaries, with 375 ps outside each port, have not been shown to add up to one period, and the unit outputs that are not driven straight from a flop have not been listed.
+- The target misses 533 MHz by 2,823 ps before placement (`make synth`), and every path of the target with less than 190 ps of slack is still open. The worst path runs from the atomic pipeline's correct stage through the warp head's same-address hold, bank pick and merge offer, the arbiter's choice and grant chain, and the bank port multiplexer into a bank macro. A second design that registered the bank ports and the heads' grants reached -2,559 ps (`make synth-target`) but failed a 7-SM top-level test, so it was not kept. The target document gives both attempts.
+- The request router misses 1.875 ns by 459 ps before placement (`make synth`), on the path from a multicast stage's held outputs through the allocation into an output's room register. Registering the outputs' room took 268 ps off the router's worst path of the previous release, and the multicast path that remains must be split as the router document describes.
+- The budgets of paths that cross unit boundaries, with 375 ps outside each port, have not been shown to add up to one period, and the unit outputs that are not driven straight from a flop have not been listed.
 - `make pnr` has laid out the cluster barrier, the scope unit, the control unit and the multicast stage, and all four pass. The bulk engine and the transaction barriers have not been laid out (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone. The request agent's reassembler (64,615 cells) and the request router's own module (about 156,000) are past that size even alone. The target's synthesis at 4 SMs, started before its submodules were kept, did not finish. The cluster barrier and the scope unit were laid out before the port delays were referenced to a register's clock pin, and have not been laid out again.
 - The netlist checks run unit by unit. `make xstart` starts the cluster barrier, scope unit, control unit, transaction barriers, multicast stage and bulk engine of the 4-SM build from X, and every control output of each is known from the first cycle after reset. The target, both routers and the request agent have not been checked, and no model of a RAM macro has been run. No netlist of the whole 4-SM block exists yet, because the target, the routers and the request agent have no 4-SM netlist that fits the flow (see the layout section), so neither the start from X of the whole block nor the gate-level top-level test has been run.
 - `make formal` proves the cluster barrier, the FIFO, the slot ring and the multicast stage in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The Murphi pipeline model does not hold the bulk head's barrier update register.
