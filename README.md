@@ -199,11 +199,11 @@ After the flow's final report, `syn/pnr_corners.tcl` writes the routed net count
 | Unit | Cells | Macros | Nets routed | DRC | WC WNS | WC TNS | WC hold | BC WNS | BC TNS | BC hold | Core area (um²) | Utilization | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | Cluster barrier (`imd_cbar`) | 143 | 0 | 254 of 254 | 0 | +1,207.4 | 0.0 | +44.8 | +1,362.9 | 0.0 | +41.2 | 405 | 7.3% | pass |
-| Scope unit (`imd_scope`) | 6,173 | 0 | 7,247 of 7,247 | 0 | +713.0 | 0.0 | +42.6 | +937.1 | 0.0 | +28.7 | 3,964 | 21.7% | pass |
+| Scope unit (`imd_scope`) | 6,173 | 0 | 7,115 of 7,115 | 0 | +606.1 | 0.0 | +37.5 | +949.7 | 0.0 | +33.3 | 3,964 | 21.4% | pass |
 | Control (`imd_ctrl`) | 14,060 | 0 | 19,588 of 19,588 | 0 | +455.0 | 0.0 | +26.4 | +1,000.7 | 0.0 | +27.2 | 8,103 | 29.2% | pass |
 | Multicast stage (`imd_mcast`, 4 ports) | 5,304 | 0 | 9,998 of 9,998 | 0 | +458.9 | 0.0 | +60.4 | +917.4 | 0.0 | +38.5 | 13,137 | 9.5% | pass |
 
-Every row is from `make pnr` (one unit with `make pnr-UNIT`). The scope unit was laid out before the port delays were referenced to a register's clock pin, and it was not run again. On a shared machine, `make pnr-ctrl` took 80 minutes of stage time and `make pnr-mcast` 32, and detailed routing peaked at 7.6 and 8.5 GB. The units below were not laid out, and their cells come from the synthesis step of `make pnr`.
+Every row is from `make pnr` (one unit with `make pnr-UNIT`) with the present SDC. The cluster barrier and the scope unit were synthesized with the 1,875 ps period passed to ABC, and the control unit and the multicast stage before it was. Each of them maps to the same number of cells either way. On a shared machine, `make pnr-cbar` took 8 minutes of stage time, `make pnr-scope` 44, `make pnr-ctrl` 80 and `make pnr-mcast` 32, and detailed routing took 2, 33, 47 and 20 minutes of that and peaked at 2.0, 5.1, 7.6 and 8.5 GB. The units below were not laid out, and their cells come from the synthesis step of `make pnr`.
 
 | Unit | Cells | Macros | Reason |
 |---|---|---|---|
