@@ -202,13 +202,23 @@ After the flow's final report, `syn/pnr_corners.tcl` writes the routed net count
 | Scope unit (`imd_scope`) | 6,173 | 0 | 7,115 of 7,115 | 0 | +606.1 | 0.0 | +37.5 | +949.7 | 0.0 | +33.3 | 3,964 | 21.4% | pass |
 | Control (`imd_ctrl`) | 14,060 | 0 | 19,588 of 19,588 | 0 | +455.0 | 0.0 | +26.4 | +1,000.7 | 0.0 | +27.2 | 8,103 | 29.2% | pass |
 | Multicast stage (`imd_mcast`, 4 ports) | 5,304 | 0 | 9,998 of 9,998 | 0 | +458.9 | 0.0 | +60.4 | +917.4 | 0.0 | +38.5 | 13,137 | 9.5% | pass |
+| Transaction barriers (`imd_txbar`) | 9,097 | 0 | 9,247 of 9,247 | 0 | +458.2 | 0.0 | +39.4 | +777.0 | 0.0 | +37.3 | 5,012 | 25.7% | pass |
 
-Every row is from `make pnr` (one unit with `make pnr-UNIT`) with the present SDC. The cluster barrier and the scope unit were synthesized with the 1,875 ps period passed to ABC, and the control unit and the multicast stage before it was. Each of them maps to the same number of cells either way. On a shared machine, `make pnr-cbar` took 8 minutes of stage time, `make pnr-scope` 44, `make pnr-ctrl` 80 and `make pnr-mcast` 32, and detailed routing took 2, 33, 47 and 20 minutes of that and peaked at 2.0, 5.1, 7.6 and 8.5 GB. The units below were not laid out, and their cells come from the synthesis step of `make pnr`.
+Every row is from `make pnr` (one unit with `make pnr-UNIT`) with the present SDC. The cluster barrier, the scope unit and the transaction barriers were synthesized with the 1,875 ps period passed to ABC, and the control unit and the multicast stage before it was. Each of them maps to the same number of cells either way. Detailed routing takes most of the run time and the most memory. The times below are the sum of the flow's stage times on a shared machine.
+
+| Unit | Stage time | Detailed routing | Peak memory of detailed routing |
+|---|---|---|---|
+| Cluster barrier (`make pnr-cbar`) | 8 min | 2 min | 2.0 GB |
+| Scope unit (`make pnr-scope`) | 44 min | 33 min | 5.1 GB |
+| Control (`make pnr-ctrl`) | 80 min | 47 min | 7.6 GB |
+| Multicast stage (`make pnr-mcast`) | 32 min | 20 min | 8.5 GB |
+| Transaction barriers (`make pnr-txbar`) | 48 min | 36 min | 5.6 GB |
+
+The units below were not laid out, and their cells come from the synthesis step of `make pnr`.
 
 | Unit | Cells | Macros | Reason |
 |---|---|---|---|
 | Bulk engine (`imd_bulk`) | 33,542 | 0 | Not laid out in this release. It has 4,975 port bits, so it is floorplanned at 13% utilization |
-| Transaction barriers (`imd_txbar`) | 9,097 | 0 | Not laid out in this release |
 | Target with the atomic unit and transaction barriers (`imd_target`) | not finished | | Synthesis at 4 SMs did not finish in this release |
 | Request router (`imd_router`, 4 ports, 2 channels, multicast) | 174,316 | 64 | Past 60,000 cells. Its only submodules are the four output buffers of about 4,600 cells each, and the input buffers, allocator, multicast stage and crossbar sit in the router's own module |
 | Response router (`imd_rsp_router`, 4 ports, 1 channel) | 77,993 | 56 | Past 60,000 cells. Each output buffer holds about 3,300 cells and the rest sits in the router's own module |
