@@ -237,7 +237,7 @@ The units below were not laid out, and their cells come from the synthesis step 
 | Multicast stage (`imd_mcast`, 4 ports) | 5,304 | 60 | 1,476 | 7 (72 bits) | pass |
 | Bulk engine (`imd_bulk`) | 33,542 | 238 | 5,261 | 10 (39 bits) | pass |
 
-The results and the outputs checked are from `make xstart`, and the cells and flops from the synthesis step it runs (`make pnr-synth-UNIT`). None of these units contains a RAM macro, so the macro models have not been run yet. The flops without reset hold data and masks that are loaded together with a reset valid or busy flag (the parked waits of the transaction barriers, the stage flits and destination masks of the multicast stage, and the packet buffer, command check stage and copy descriptors of the bulk engine), and none of them reached a checked output.
+The results and the outputs checked are from `make xstart`, and the cells and flops from the synthesis step it runs (`make pnr-synth-UNIT`). Every unit in the table was synthesized again and started from X again after the SDC passed the 1,875 ps period to ABC, and its cells and flops did not change. None of these units contains a RAM macro, so the macro models have not been run yet. The flops without reset hold data and masks that are loaded together with a reset valid or busy flag (the parked waits of the transaction barriers, the stage flits and destination masks of the multicast stage, and the packet buffer, command check stage and copy descriptors of the bulk engine), and none of them reached a checked output.
 
 ## Known issues
 
