@@ -201,17 +201,27 @@ After the flow's final report, `syn/pnr_corners.tcl` writes the routed net count
 
 | Unit | Cells | Macros | Nets routed | DRC | WC WNS | WC TNS | WC hold | BC WNS | BC TNS | BC hold | Core area (um²) | Utilization | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| Cluster barrier (`imd_cbar`) | 143 | 0 | 260 of 260 | 0 | +1,277.5 | 0.0 | +24.4 | +1,397.6 | 0.0 | +30.7 | 405 | 7.4% | pass |
-| Scope unit (`imd_scope`) | 6,173 | 0 | 7,247 of 7,247 | 0 | +713.0 | 0.0 | +42.6 | +937.1 | 0.0 | +28.7 | 3,964 | 21.7% | pass |
+| Cluster barrier (`imd_cbar`) | 143 | 0 | 254 of 254 | 0 | +1,207.4 | 0.0 | +44.8 | +1,362.9 | 0.0 | +41.2 | 405 | 7.3% | pass |
+| Scope unit (`imd_scope`) | 6,173 | 0 | 7,115 of 7,115 | 0 | +606.1 | 0.0 | +37.5 | +949.7 | 0.0 | +33.3 | 3,964 | 21.4% | pass |
 | Control (`imd_ctrl`) | 14,060 | 0 | 19,588 of 19,588 | 0 | +455.0 | 0.0 | +26.4 | +1,000.7 | 0.0 | +27.2 | 8,103 | 29.2% | pass |
 | Multicast stage (`imd_mcast`, 4 ports) | 5,304 | 0 | 9,998 of 9,998 | 0 | +458.9 | 0.0 | +60.4 | +917.4 | 0.0 | +38.5 | 13,137 | 9.5% | pass |
+| Transaction barriers (`imd_txbar`) | 9,097 | 0 | 9,247 of 9,247 | 0 | +458.2 | 0.0 | +39.4 | +777.0 | 0.0 | +37.3 | 5,012 | 25.7% | pass |
 
-Every row is from `make pnr` (one unit with `make pnr-UNIT`). The cluster barrier and the scope unit were laid out before the port delays were referenced to a register's clock pin, and they were not run again. On a shared machine, `make pnr-ctrl` took 80 minutes of stage time and `make pnr-mcast` 32, and detailed routing peaked at 7.6 and 8.5 GB. The units below were not laid out, and their cells come from the synthesis step of `make pnr`.
+Every row is from `make pnr` (one unit with `make pnr-UNIT`) with the present SDC. The cluster barrier, the scope unit and the transaction barriers were synthesized with the 1,875 ps period passed to ABC, and the control unit and the multicast stage before it was. Each of them maps to the same number of cells either way. Detailed routing takes most of the run time and the most memory. The times below are the sum of the flow's stage times on a shared machine.
+
+| Unit | Stage time | Detailed routing | Peak memory of detailed routing |
+|---|---|---|---|
+| Cluster barrier (`make pnr-cbar`) | 8 min | 2 min | 2.0 GB |
+| Scope unit (`make pnr-scope`) | 44 min | 33 min | 5.1 GB |
+| Control (`make pnr-ctrl`) | 80 min | 47 min | 7.6 GB |
+| Multicast stage (`make pnr-mcast`) | 32 min | 20 min | 8.5 GB |
+| Transaction barriers (`make pnr-txbar`) | 48 min | 36 min | 5.6 GB |
+
+The units below were not laid out, and their cells come from the synthesis step of `make pnr`.
 
 | Unit | Cells | Macros | Reason |
 |---|---|---|---|
 | Bulk engine (`imd_bulk`) | 33,542 | 0 | Not laid out in this release. It has 4,975 port bits, so it is floorplanned at 13% utilization |
-| Transaction barriers (`imd_txbar`) | 9,097 | 0 | Not laid out in this release |
 | Target with the atomic unit and transaction barriers (`imd_target`) | not finished | | Synthesis at 4 SMs did not finish in this release |
 | Request router (`imd_router`, 4 ports, 2 channels, multicast) | 174,316 | 64 | Past 60,000 cells. Its only submodules are the four output buffers of about 4,600 cells each, and the input buffers, allocator, multicast stage and crossbar sit in the router's own module |
 | Response router (`imd_rsp_router`, 4 ports, 1 channel) | 77,993 | 56 | Past 60,000 cells. Each output buffer holds about 3,300 cells and the rest sits in the router's own module |
@@ -230,7 +240,7 @@ Every row is from `make pnr` (one unit with `make pnr-UNIT`). The cluster barrie
 | Multicast stage (`imd_mcast`, 4 ports) | 5,304 | 60 | 1,476 | 7 (72 bits) | pass |
 | Bulk engine (`imd_bulk`) | 33,542 | 238 | 5,261 | 10 (39 bits) | pass |
 
-The results and the outputs checked are from `make xstart`, and the cells and flops from the synthesis step it runs (`make pnr-synth-UNIT`). None of these units contains a RAM macro, so the macro models have not been run yet. The flops without reset hold data and masks that are loaded together with a reset valid or busy flag (the parked waits of the transaction barriers, the stage flits and destination masks of the multicast stage, and the packet buffer, command check stage and copy descriptors of the bulk engine), and none of them reached a checked output.
+The results and the outputs checked are from `make xstart`, and the cells and flops from the synthesis step it runs (`make pnr-synth-UNIT`). Every unit in the table was synthesized again and started from X again after the SDC passed the 1,875 ps period to ABC, and its cells and flops did not change. None of these units contains a RAM macro, so the macro models have not been run yet. The flops without reset hold data and masks that are loaded together with a reset valid or busy flag (the parked waits of the transaction barriers, the stage flits and destination masks of the multicast stage, and the packet buffer, command check stage and copy descriptors of the bulk engine), and none of them reached a checked output.
 
 ## Known issues
 
