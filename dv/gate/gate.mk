@@ -6,42 +6,85 @@ XSTART_WORK = $(BUILD)/xstart
 XSTART_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 XSTART_CELL_GROUPS := AO INVBUF OA SEQ SIMPLE
 XSTART_NETLIST = $(PNR_WORK)/results/asap7/imd/$*/1_2_yosys.v
-XSTART_TB = dv/gate/imd_xstart_$*_tb.sv
 
-.PHONY: xstart
+.PHONY: xstart xstart-top
 
 xstart:
 	@status=0; \
 	for unit in $(XSTART_UNITS); do $(MAKE) --no-print-directory xstart-$$unit || status=1; done; \
 	[ $$status -eq 0 ] && echo "PASS xstart" || { echo "FAIL xstart"; exit 1; }
 
-# Start the netlist from X in Icarus and check its control outputs after reset. A port width
+# Compile a netlist with its testbench in Icarus, run it and look for the verdict. A port width
 # that differs from the testbench's is a failure, because Icarus pads or cuts it with a warning.
 # So is a delayed signal of a timing check left undriven, which Icarus 12 does and which stops
-# every flop of the cell models.
+# every flop of the cell models. The arguments are the name, the netlist and the time-out.
+define XSTART_RUN
+@mkdir -p $(XSTART_WORK)
+@for tool in iverilog vvp; do command -v $$tool > /dev/null \
+  || { echo "FAIL xstart-$(1): $$tool is not on PATH"; exit 1; }; done
+@[ -f $(2) ] || { echo "FAIL xstart-$(1): no netlist $(2)"; exit 1; }
+@[ -f dv/gate/imd_xstart_$(1)_tb.sv ] \
+  || { echo "FAIL xstart-$(1): no testbench dv/gate/imd_xstart_$(1)_tb.sv"; exit 1; }
+@cells=""; for group in $(XSTART_CELL_GROUPS); do \
+  file=$$(ls $(XSTART_CELLS)/asap7sc7p5t_$${group}_RVT_TT_*.v 2> /dev/null); \
+  [ $$(echo "$$file" | wc -w) -eq 1 ] \
+    || { echo "FAIL xstart-$(1): no single $$group cell model in $(XSTART_CELLS)"; exit 1; }; \
+  cells="$$cells $$file"; done; \
+echo "xstart-$(1): compile $(2) with Icarus"; \
+iverilog -g2012 -s imd_xstart_$(1)_tb -I dv/gate -o $(XSTART_WORK)/$(1).vvp $$cells \
+  dv/gate/imd_macros.v $(2) dv/gate/imd_xstart_$(1)_tb.sv > $(XSTART_WORK)/$(1)_compile.log 2>&1 \
+  || { grep -v "sorry: ifnone" $(XSTART_WORK)/$(1)_compile.log | tail -20; \
+       echo "FAIL xstart-$(1): compile"; exit 1; }; \
+! grep "warning: Port .* expects" $(XSTART_WORK)/$(1)_compile.log \
+  || { echo "FAIL xstart-$(1): port widths differ from the testbench"; exit 1; }; \
+! grep -q "will not be driven" $(XSTART_WORK)/$(1)_compile.log \
+  || { echo "FAIL xstart-$(1): Icarus leaves the delayed timing-check signals undriven"; exit 1; }
+@timeout $(3) vvp -n $(XSTART_WORK)/$(1).vvp 2>&1 | tee $(XSTART_WORK)/$(1).log \
+  | grep --line-buffered "xstart-$(1)"; status=$${PIPESTATUS[0]}; \
+[ $$status -eq 0 ] && grep -qx "PASS xstart-$(1)" $(XSTART_WORK)/$(1).log \
+  && ! grep -q "^FAIL" $(XSTART_WORK)/$(1).log \
+  || { grep -q "^FAIL" $(XSTART_WORK)/$(1).log \
+       || echo "FAIL xstart-$(1): simulation ended without a verdict (status $$status)"; exit 1; }
+endef
+
+# Start a unit's netlist from X and check its control outputs after reset
 xstart-%: pnr-synth-%
-	@mkdir -p $(XSTART_WORK)
-	@for tool in iverilog vvp; do command -v $$tool > /dev/null \
-	  || { echo "FAIL xstart-$*: $$tool is not on PATH"; exit 1; }; done
-	@[ -f $(XSTART_NETLIST) ] || { echo "FAIL xstart-$*: no netlist $(XSTART_NETLIST)"; exit 1; }
-	@[ -f $(XSTART_TB) ] || { echo "FAIL xstart-$*: no testbench $(XSTART_TB)"; exit 1; }
-	@cells=""; for group in $(XSTART_CELL_GROUPS); do \
-	  file=$$(ls $(XSTART_CELLS)/asap7sc7p5t_$${group}_RVT_TT_*.v 2> /dev/null); \
-	  [ $$(echo "$$file" | wc -w) -eq 1 ] \
-	    || { echo "FAIL xstart-$*: no single $$group cell model in $(XSTART_CELLS)"; exit 1; }; \
-	  cells="$$cells $$file"; done; \
-	echo "xstart-$*: compile $(XSTART_NETLIST) with Icarus"; \
-	iverilog -g2012 -s imd_xstart_$*_tb -I dv/gate -o $(XSTART_WORK)/$*.vvp $$cells \
-	  dv/gate/imd_macros.v $(XSTART_NETLIST) $(XSTART_TB) > $(XSTART_WORK)/$*_compile.log 2>&1 \
-	  || { grep -v "sorry: ifnone" $(XSTART_WORK)/$*_compile.log | tail -20; \
-	       echo "FAIL xstart-$*: compile"; exit 1; }; \
-	! grep "warning: Port .* expects" $(XSTART_WORK)/$*_compile.log \
-	  || { echo "FAIL xstart-$*: port widths differ from the testbench"; exit 1; }; \
-	! grep -q "will not be driven" $(XSTART_WORK)/$*_compile.log \
-	  || { echo "FAIL xstart-$*: Icarus leaves the delayed timing-check signals undriven"; exit 1; }
-	@timeout 600 vvp -n $(XSTART_WORK)/$*.vvp 2>&1 | tee $(XSTART_WORK)/$*.log \
-	  | grep --line-buffered "xstart-$*"; status=$${PIPESTATUS[0]}; \
-	[ $$status -eq 0 ] && grep -qx "PASS xstart-$*" $(XSTART_WORK)/$*.log \
-	  && ! grep -q "^FAIL" $(XSTART_WORK)/$*.log \
-	  || { grep -q "^FAIL" $(XSTART_WORK)/$*.log \
-	       || echo "FAIL xstart-$*: simulation ended without a verdict (status $$status)"; exit 1; }
+	$(call XSTART_RUN,$*,$(XSTART_NETLIST),600)
+
+# Start the stitched netlist of the whole block from X. It holds a few million cells, and Icarus
+# needs several GB to compile and run it.
+xstart-top: gate-netlist
+	$(call XSTART_RUN,top,$(GATE_NETLIST),7200)
+
+# Stitched netlist of the whole block
+GATE_WORK = $(BUILD)/gate
+GATE_UNITS := req_agent target bulk scope req_router rsp_router ctrl cbar
+GATE_NETLIST = $(GATE_WORK)/imd_top.v
+GATE_UNIT_NETLISTS = $(foreach unit,$(GATE_UNITS),$(PNR_WORK)/results/asap7/imd/$(unit)/1_2_yosys.v)
+GATE_RTL := $(addprefix $(ROOT)/,$(shell grep -v '^\s*$$' rtl/imd.f) syn/imd_rsp_router.sv)
+
+.PHONY: gate-netlist
+
+gate-netlist: $(GATE_NETLIST)
+
+# Fail on a unit netlist that is missing or older than the RTL rather than synthesize it here,
+# because the request agent and the target take about an hour each
+$(PNR_WORK)/results/asap7/imd/%/1_2_yosys.v: $(GATE_RTL)
+	@echo "FAIL gate-netlist: $@ is missing or older than the RTL, run make pnr-synth-$*"
+	@exit 1
+
+# Map the glue with the units as black boxes, then put the unit netlists in their place
+$(GATE_NETLIST): $(GATE_UNIT_NETLISTS) $(GATE_RTL) dv/gate/imd_glue.tcl dv/gate/imd_stitch.py
+	@[ -n "$(FLOW_HOME)" ] || { echo "FAIL gate-netlist: FLOW_HOME is not set"; exit 1; }
+	@for tool in yosys python3; do command -v $$tool > /dev/null \
+	  || { echo "FAIL gate-netlist: $$tool is not on PATH"; exit 1; }; done
+	@mkdir -p $(GATE_WORK)
+	@echo "gate-netlist: map the glue with Yosys, log in $(GATE_WORK)/glue.log"
+	@GATE_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM GATE_WORK=$(GATE_WORK) TMPDIR=/tmp \
+	  yosys -q -l $(GATE_WORK)/glue.log -c dv/gate/imd_glue.tcl > /dev/null 2>&1 \
+	  || { grep -m 5 "ERROR" $(GATE_WORK)/glue.log; echo "FAIL gate-netlist: glue synthesis"; exit 1; }
+	@python3 dv/gate/imd_stitch.py $(GATE_WORK)/glue.v $(GATE_WORK)/glue_units.v $@.part \
+	  $(join $(addsuffix =,$(GATE_UNITS)),$(GATE_UNIT_NETLISTS)) | tee $(GATE_WORK)/stitch.log; \
+	  [ $${PIPESTATUS[0]} -eq 0 ] || { rm -f $@.part; exit 1; }
+	@mv $@.part $@
+	@echo "PASS gate-netlist: $@"
