@@ -5,9 +5,16 @@ XSTART_UNITS ?= cbar scope ctrl txbar mcast bulk
 XSTART_WORK = $(BUILD)/xstart
 XSTART_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 XSTART_CELL_GROUPS := AO INVBUF OA SEQ SIMPLE
+XSTART_CELL_FILES = $(foreach group,$(XSTART_CELL_GROUPS),\
+  $(wildcard $(XSTART_CELLS)/asap7sc7p5t_$(group)_RVT_TT_*.v))
 XSTART_NETLIST = $(PNR_WORK)/results/asap7/imd/$*/1_2_yosys.v
+GATE_WORK = $(BUILD)/gate
+GATE_UNITS := req_agent target bulk scope req_router rsp_router ctrl cbar
+GATE_NETLIST = $(GATE_WORK)/imd_top.v
+GATE_UNIT_NETLISTS = $(foreach unit,$(GATE_UNITS),$(PNR_WORK)/results/asap7/imd/$(unit)/1_2_yosys.v)
+GATE_RTL := $(addprefix $(ROOT)/,$(shell grep -v '^\s*$$' rtl/imd.f) syn/imd_rsp_router.sv)
 
-.PHONY: xstart xstart-top
+.PHONY: xstart xstart-top gate-netlist
 
 xstart:
 	@status=0; \
@@ -51,20 +58,20 @@ endef
 xstart-%: pnr-synth-%
 	$(call XSTART_RUN,$*,$(XSTART_NETLIST),600)
 
-# Start the stitched netlist of the whole block from X. It holds a few million cells, and Icarus
-# needs several GB to compile and run it.
-xstart-top: gate-netlist
-	$(call XSTART_RUN,top,$(GATE_NETLIST),7200)
+# Start the stitched netlist of the whole block from X. Icarus takes about 9 KB for each cell
+# instance, so the block's cells would not compile in 24 GB as instances. Each cell is expanded
+# into its model's gates first, which about halves that, and the run then needs about 12 GB.
+xstart-top: $(GATE_WORK)/imd_top_gates.v
+	$(call XSTART_RUN,top,$<,7200)
+
+$(GATE_WORK)/imd_top_gates.v: $(GATE_NETLIST) dv/gate/imd_inline.py
+	@[ $(words $(XSTART_CELL_FILES)) -eq $(words $(XSTART_CELL_GROUPS)) ] \
+	  || { echo "FAIL xstart-top: no single cell model per group in $(XSTART_CELLS)"; exit 1; }
+	@echo "xstart-top: expand the cells of $< into their models' gates"
+	@python3 dv/gate/imd_inline.py $< $@.part $(XSTART_CELL_FILES) && mv $@.part $@ \
+	  || { rm -f $@.part; exit 1; }
 
 # Stitched netlist of the whole block
-GATE_WORK = $(BUILD)/gate
-GATE_UNITS := req_agent target bulk scope req_router rsp_router ctrl cbar
-GATE_NETLIST = $(GATE_WORK)/imd_top.v
-GATE_UNIT_NETLISTS = $(foreach unit,$(GATE_UNITS),$(PNR_WORK)/results/asap7/imd/$(unit)/1_2_yosys.v)
-GATE_RTL := $(addprefix $(ROOT)/,$(shell grep -v '^\s*$$' rtl/imd.f) syn/imd_rsp_router.sv)
-
-.PHONY: gate-netlist
-
 gate-netlist: $(GATE_NETLIST)
 
 # Fail on a unit netlist that is missing or older than the RTL rather than synthesize it here,
