@@ -9,6 +9,7 @@ DECLARATION = re.compile(r"^\s*(input|output|wire|reg)\s+([\w\s,]+);")
 GATE = re.compile(r"^\s*(\w+)\s*\(([^()]*)\);\s*$")
 INSTANCE = re.compile(r"^\s+(\w+)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
 CONNECTION = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
+ATTRIBUTE = re.compile(r"^\s*\(\*.*\*\)\s*$")
 
 
 def fail(message):
@@ -102,7 +103,7 @@ def main():
     models = read_models(sys.argv[3:])
     print(f"inline: {len(models)} cell models read")
 
-    # Replace every instance of a modelled cell, leave modules and macros as they are
+    # Replace every instance of a modelled cell and drop the attributes, leave modules and macros
     expanded = 0
     with open(netlist_path) as netlist, open(output_path, "w") as output:
         cell = None
@@ -117,6 +118,8 @@ def main():
                     cell = None
                 else:
                     fail(f"unexpected line in a cell instance: {line.strip()}")
+                continue
+            if ATTRIBUTE.match(line):
                 continue
             instance = INSTANCE.match(line)
             if instance and instance.group(1) in models:
