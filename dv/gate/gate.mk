@@ -1,7 +1,7 @@
 # Gate-level checks of the 4-SM, 64 KiB netlists
 
 # Run outside CI, on the netlists that make pnr synthesizes
-XSTART_UNITS ?= cbar scope ctrl txbar mcast bulk
+XSTART_UNITS ?= cbar scope ctrl txbar mcast bulk req_router rsp_router req_agent target
 XSTART_WORK = $(BUILD)/xstart
 XSTART_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 XSTART_CELL_GROUPS := AO INVBUF OA SEQ SIMPLE
