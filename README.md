@@ -226,8 +226,41 @@ Every row is from `make pnr` (one unit with `make pnr-UNIT`). The cluster barrie
 | Transaction barriers (`imd_txbar`) | 9,097 | 147 | 1,249 | 7 (133 bits) | pass |
 | Multicast stage (`imd_mcast`, 4 ports) | 5,304 | 60 | 1,476 | 7 (72 bits) | pass |
 | Bulk engine (`imd_bulk`) | 33,542 | 238 | 5,261 | 10 (39 bits) | pass |
+| Request agent (`imd_req_agent`) | 193,546 | 2,337 | 20,915 | 17 (286 bits) | pass |
+| Request router (`imd_router`, 4 ports, 2 channels, multicast) | 30,276 | 648 | 1,280 | 2 (12 bits) | pass |
+| Response router (`imd_rsp_router`, 4 ports, 1 channel) | 20,787 | 388 | 688 | 2 (8 bits) | pass |
+| Target with the atomic unit and transaction barriers (`imd_target`) | 320,411 | 1,081 | 21,338 | 14 (141 bits) | pass |
 
-The results and the outputs checked are from `make xstart`, and the cells and flops from the synthesis step it runs (`make pnr-synth-UNIT`). None of these units contains a RAM macro, so the macro models have not been run yet. The flops without reset hold data and masks that are loaded together with a reset valid or busy flag (the parked waits of the transaction barriers, the stage flits and destination masks of the multicast stage, and the packet buffer, command check stage and copy descriptors of the bulk engine), and none of them reached a checked output.
+The results and the outputs checked are from `make xstart` (one unit with `make xstart-UNIT`), and the cells and flops from the synthesis step it runs (`make pnr-synth-UNIT`). The target (32 `fakeram7_2048x39`), the request agent (11 `fakeregfile_64x64`) and the routers (96 and 84 `fakeregfile_32x46`) contain RAM macros, so their runs are the first that use `dv/gate/imd_macros.v`. The pin names, directions and widths of its models are those of the platform's Liberty files for the four macros. The flops without reset hold data and masks that are loaded together with a reset valid or busy flag (the parked waits of the transaction barriers, the stage flits and destination masks of the multicast stage, and the packet buffer, command check stage and copy descriptors of the bulk engine), and none of them reached a checked output.
+
+### Netlist of the whole block
+
+`make gate-netlist` joins the unit netlists of the 4-SM, 64 KiB build into one gate-level netlist of `imd_top`, written to `build/gate/imd_top.v`. The units are the netlists that the synthesis step of `make pnr` writes for the request agent, target, bulk engine, scope unit, both routers, control unit and cluster barrier. `make gate-netlist` does not synthesize them itself. It fails if one of them is missing or older than the RTL, and you then run `make pnr-synth-UNIT` for that unit. It also fails without Yosys, Python or `FLOW_HOME`.
+
+The logic outside the units is the top level's and the node's own logic, the credit counters, the round-robin arbiters, the local-memory multiplexer, the exit unit and the reset synchronizer. `dv/gate/imd_glue.tcl` maps it with a plain Yosys synthesis of `imd_top`, not with the flow. The RTL is read with `read_slang` at the build's defines, every unit instance becomes a black box that keeps its ports, and the rest is mapped to the ASAP7 RVT cells with the slow-corner Liberty files, the flow's dont-use list and its tie cells. Each node keeps a module of its own. The glue is not constrained or timed.
+
+`dv/gate/imd_stitch.py` then checks every black box against its unit netlist and fails unless each port has the same name, direction and width in both. A port that the unit netlist lacks is accepted only when the glue ties it off or leaves it open, and that connection is dropped. This applies to the channel ports of the response router, which `syn/imd_rsp_router.sv` ties off inside. Every module of a unit netlist is renamed with the unit as a prefix (for example `target__imd_target`), so that submodules of different units cannot clash, and each black box is pointed at its renamed unit top. The script prints the cells, flops and macros of each unit and of the glue.
+
+| Part | Copies | Cells | Flops | Macros |
+|---|---|---|---|---|
+| Request agent (`imd_req_agent`) | 4 | 193,546 | 23,252 | 11 |
+| Target with the atomic unit and transaction barriers (`imd_target`) | 4 | 320,411 | 22,419 | 32 |
+| Bulk engine (`imd_bulk`) | 4 | 33,542 | 5,499 | 0 |
+| Scope unit (`imd_scope`) | 4 | 6,173 | 807 | 0 |
+| Request router (`imd_router`, 4 ports, 2 channels, multicast) | 1 | 30,276 | 1,928 | 96 |
+| Response router (`imd_rsp_router`, 4 ports, 1 channel) | 1 | 20,787 | 1,076 | 84 |
+| Control (`imd_ctrl`) | 1 | 14,060 | 2,504 | 0 |
+| Cluster barrier (`imd_cbar`) | 1 | 143 | 16 | 0 |
+| Glue, 5,723 cells in each node and 176 at the top level | 1 | 23,068 | 182 | 0 |
+| Whole block | | 2,303,022 | 213,614 | 352 |
+
+The figures are from `make gate-netlist`, and the cells, flops and macros of a unit are for one copy. Cells exclude the RAM macros, and flops are counted among the cells. The glue synthesis takes about two minutes and 0.6 GB.
+
+`make xstart-top` starts the stitched netlist from X in Icarus 13 in the same way as the unit checks above, with the testbench `dv/gate/imd_xstart_top_tb.sv`. Every input is idle (no issue, local-memory request or exit request, the response and local-memory ports ready, no L1 acknowledge and the APB bus unselected). The testbench checks the block's control outputs: issue and local-memory readies, warp-response and local-memory response valids, L1 drain and invalidate requests, exit acknowledges and exit status, and the APB ready, error and interrupt. It also checks the valids and credits on both sides of the links between the nodes and the two routers, the cluster maps, remote share and error injection that the control unit sends the nodes, and the arrivals and releases of the cluster barrier. These are read at the unit instances, whose port names the stitched netlist keeps.
+
+Icarus takes about 9 KB for each cell instance, so the block would need more than 20 GB to compile. `make xstart-top` therefore first writes `build/gate/imd_top_gates.v`, in which `dv/gate/imd_inline.py` has replaced each standard cell with the gates and UDPs of its flow model. The timing section of each model is left out, the model's output buffer is dropped where it only repeats an internal net, and the UDPs that flag an unknown clock are tied to X, which is the only value they hold while the clock is known. The macros and the module hierarchy stay as they are. Run it alone on a shared machine, because the compile still takes about 10 GB.
+
+The four largest units pass their own start from X on the 4-SM netlists (`make xstart-UNIT`, see the table above). The whole block has been started from X once, on an earlier stitched netlist in which the target was the 16-SM netlist of `make synth-target`, whose ports are the same as at 4 SMs. The steps of `make xstart-top` were run by hand. All 24 control outputs (460 bits) were known in the first cycle after reset and stayed known for the 64 idle cycles, so no X from a flop or macro reached a checked output. That netlist held 2,448,078 cells. Icarus took 10.1 GB and 4 minutes to compile it and 4.0 GB and 2 minutes to run it. `make xstart-top` has not yet run on the netlist in the table, because the shared machine did not have 10 GB free before this release.
 
 ## Known issues
 
@@ -238,5 +271,5 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 - The request router misses 1.875 ns. Its allocation path through a multicast stage's held outputs, the arbiters and the fork had -341 ps of setup slack before placement on a 16-port router with a 16-bit flit, timed outside `make synth` as the router document describes. Neither router has been run through `make synth` since its input buffers moved into RAM, and the request agent has not been run since its lane images and assembly register moved into their own modules.
 - `make synth` has not been run as one run with one set of settings, so the rows of its table come from runs of this and the previous release (see above). The budgets of paths that cross unit boundaries, with 375 ps outside each port, have not been shown to add up to one period, and the unit outputs that are not driven straight from a flop have not been listed.
 - `make pnr` has laid out the cluster barrier, the scope unit, the control unit and the multicast stage, and all four pass. The bulk engine and the transaction barriers have not been laid out (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone. The request agent's reassembler (64,615 cells) and the request router's own module (about 156,000) are past that size even alone. The target's synthesis at 4 SMs, started before its submodules were kept, did not finish. The cluster barrier and the scope unit were laid out before the port delays were referenced to a register's clock pin, and have not been laid out again.
-- The netlist checks run unit by unit. `make xstart` starts the cluster barrier, scope unit, control unit, transaction barriers, multicast stage and bulk engine of the 4-SM build from X, and every control output of each is known from the first cycle after reset. The target, both routers and the request agent have not been checked, and no model of a RAM macro has been run. No netlist of the whole 4-SM block exists yet, because the target, the routers and the request agent have no 4-SM netlist that fits the flow (see the layout section), so neither the start from X of the whole block nor the gate-level top-level test has been run.
+- `make xstart` starts every unit of the 4-SM build from X, and every control output of each is known from the first cycle after reset. `make xstart-top` has not run on the stitched netlist of the whole block (see "Netlist of the whole block"), and only an earlier stitched netlist with a 16-SM target has been started from X. The glue of the stitched netlist is mapped by a plain Yosys run outside the flow and is not timed.
 - `make formal` proves the cluster barrier, the FIFO, the slot ring and the multicast stage in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The Murphi pipeline model does not hold the bulk head's barrier update register.
