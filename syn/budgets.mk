@@ -13,7 +13,7 @@ BUDGET_SECTIONS_unit := Outputs not driven straight from a flop|Inputs|Combinati
 BUDGET_SECTIONS_block := Paths across unit boundaries|Failing paths across unit boundaries|Paths inside one unit
 
 # Stitched 4-SM block and the instance path of every unit in it
-BUDGET_BLOCK_NETLIST ?= $(BUILD)/gate/imd_top_4sm.v
+BUDGET_BLOCK_NETLIST ?= $(BUILD)/gate/imd_top.v
 BUDGET_BLOCK_TOP ?= imd_top
 BUDGET_BLOCK_UNITS ?= req_agent=u_node[./]u_req_agent$$ target=u_node[./]u_target$$ \
   txbar=u_target[./]u_txbar$$ bulk=u_node[./]u_bulk$$ scope=u_node[./]u_scope$$ \

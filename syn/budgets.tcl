@@ -245,20 +245,20 @@ proc path_regions {path} {
   return [join $regions " > "]
 }
 
-# Find the worst path of one query and the failing endpoints behind it
+# Find the worst path of one query and the failing endpoints behind it, from one search
 proc crossing {label args} {
-  global period
-  set path [worst_path {*}$args]
-  if {$path eq ""} { return }
+  set ends [find_timing_paths -path_delay max -sort_by_slack -group_path_count 500 \
+    -endpoint_path_count 1 -unique_paths_to_endpoint {*}$args]
+  if {[llength $ends] == 0} { return }
+  set path [lindex $ends 0]
   set slack [get_property $path slack]
   lappend ::crossings [list $label $slack [get_full_name [get_property $path startpoint]] \
     [get_full_name [get_property $path endpoint]] [path_regions $path]]
   puts "budgets-$::name: $label worst slack [ps $slack] ps"
-  if {$slack >= 0} { return }
 
   # Keep the worst failing path of each register group, with bit indices left out
-  foreach failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 500 \
-      -endpoint_path_count 1 -unique_paths_to_endpoint {*}$args] {
+  foreach failing $ends {
+    if {[get_property $failing slack] >= 0} { break }
     regsub -all {\[[0-9]+\]} [get_full_name [get_property $failing startpoint]] {[*]} start
     regsub -all {\[[0-9]+\]} [get_full_name [get_property $failing endpoint]] {[*]} end
     set key [list $label $start $end]
