@@ -64,11 +64,11 @@ proc driver_kind {net} {
     if {[llength $drivers] != 1} { return "undriven" }
     set pin [lindex $drivers 0]
     if {[$pin is_top_level_port]} { return "input" }
-    if {[dict exists $::register_outputs [get_full_name $pin]]} { return "flop" }
     set instance [$pin instance]
     set cell [$instance liberty_cell]
     if {$cell eq "NULL"} { return "logic" }
     if {[get_property $instance is_memory] || [get_property $instance is_macro]} { return "macro" }
+    if {[dict exists $::register_outputs [get_full_name $pin]]} { return "flop" }
     set function [[$pin liberty_port] function]
     if {$function eq "0" || $function eq "1"} { return "constant" }
     if {![$cell is_buffer] && ![$cell is_inverter]} { return "logic" }
@@ -342,8 +342,7 @@ proc block_budgets {} {
     dict lappend endpoints [pin_region $pin] $pin
   }
   set startpoints [dict create]
-  foreach cell [concat [all_registers -cells] \
-      [get_cells -quiet -hierarchical -filter "is_memory == 1" *]] {
+  foreach cell [all_registers -cells] {
     dict lappend startpoints [region $cell] $cell
   }
 
@@ -363,6 +362,9 @@ proc block_budgets {} {
       dict set sources [pin_region $pin] 1
     }
     foreach source [dict keys $sources] {
+      if {$source ne "block port" && ![dict exists $startpoints $source]} {
+        fail "no startpoints in $source, which drives $unit through $from"
+      }
       if {$source eq "block port"} {
         crossing "block port > $from > $unit" -from [all_inputs] -through $pins
       } elseif {[string match "glue in *" $source]} {
