@@ -12,13 +12,13 @@ BUDGETS_WORK = $(BUILD)/budgets
 BUDGET_SECTIONS_unit := Outputs not driven straight from a flop|Inputs|Combinational paths
 BUDGET_SECTIONS_block := Paths across unit boundaries|Failing paths across unit boundaries|Paths inside one unit
 
-# Stitched 4-SM block and the instance path of every unit in it
+# Stitched 4-SM block of make gate-netlist and the instance path of every unit in it. The
+# multicast stage is left out, because the request router's netlist has it flattened.
 BUDGET_BLOCK_NETLIST ?= $(BUILD)/gate/imd_top.v
 BUDGET_BLOCK_TOP ?= imd_top
 BUDGET_BLOCK_UNITS ?= req_agent=u_node[./]u_req_agent$$ target=u_node[./]u_target$$ \
   txbar=u_target[./]u_txbar$$ bulk=u_node[./]u_bulk$$ scope=u_node[./]u_scope$$ \
-  req_router=^u_req_router$$ mcast=^u_req_router[./].*u_mcast$$ rsp_router=^u_rsp_router$$ \
-  ctrl=^u_ctrl$$ cbar=^u_cbar$$
+  req_router=^u_req_router$$ rsp_router=^u_rsp_router$$ ctrl=^u_ctrl$$ cbar=^u_cbar$$
 BUDGET_THREADS ?= 2
 
 # Ask the flow for the slow-corner libraries and the unit's top module
