@@ -188,6 +188,57 @@ Every figure is from `make synth` (one unit with `make synth-UNIT`), but not fro
 
 The request agent's lane images (8,192 bits) and assembly register (4,096 bits) have since been placed in modules of their own (`imd_req_image` and `imd_req_assembly`), so that the coalescer and the reassembler can each be laid out as a unit under the 60,000 cells that fit in 24 GB. Both stores stay in flops, because every write and every read spans all 32 lanes, which would leave a RAM 2 words deep for the images and 1 for the assembly register. The section "Storage" of the request agent document gives the reasons. Run again with the present settings on the design before this change, `make synth-req_agent` gave 210,740 cells, 23,276 flops, 45,056 RAM bits and +641 ps, with the reassembler at 65,452 cells of its own and the coalescer at 57,704. The run on the present design had not finished when this was written, so the request agent's row in the table is for the design before it.
 
+### Budgets across unit boundaries
+
+Each unit is timed alone with 375 ps outside every port, so the block meets 1.875 ns only if every path that crosses a unit boundary fits in one period when its two halves are added. The sending unit's half is the arrival at its output after the clock edge, and the receiving unit's half is its internal delay, which is the period less the 375 ps input delay and the input's slack (the time from the port to the capturing register, setup included). An output driven straight from a flop, through at most buffers and inverters, arrives one clock-to-output delay after the edge, which is inside the 375 ps that the receiving unit assumes. Only outputs that go through logic can break the budget, and only where their arrival is later than 375 ps.
+
+`make budgets` checks this with OpenSTA (`sta` on the path) at the slow corner, with the ASAP7 and RAM macro libraries that the flow names for `syn/config.mk`, the clock of `syn/imd.sdc`, an ideal clock and no wire parasitics. Recovery and removal checks are left out, as in the synthesis timing. The script is `syn/budgets.tcl` and the rules are in `syn/budgets.mk`. It runs outside CI, and it fails if a netlist, a library or a section of its report is missing.
+
+- `make budgets-UNIT` (for example `make budgets-scope`) reads one unit's 4-SM netlist, the one that `make pnr-synth-UNIT` writes, and with `BUDGET_BUILD=default` the 16-SM netlist of `make synth-UNIT`. `BUDGET_NETLISTS` names another results folder. It traces every output bit back through buffers and inverters and lists by port the outputs that end at logic, an input port, a RAM macro or a constant, with the worst arrival at the port. It gives every input port its worst internal delay and lists every pair of ports joined by logic alone. The report goes to `build/budgets/BUILD/UNIT.md`.
+- `make budgets-block` times the stitched 4-SM netlist that `make gate-netlist` writes (`build/gate/imd_top.v`, or `BUDGET_BLOCK_NETLIST`) with the same SDC on the block's ports. The units are found by their instance paths (`BUDGET_BLOCK_UNITS`), the transaction barriers inside each target among them, and every other cell is glue of the node or of the top. For each unit input the script looks at what drives it, and for each unit output at what it drives, and asks OpenSTA for the worst paths through those hierarchical pins: from another unit, from glue registers or block inputs through glue, and out of a unit into glue registers, block outputs or the parent unit's own logic. Failing paths are listed by register, with bit indices left out. The worst path from a unit's registers to its own registers is reported apart, so that the target's own failures do not hide the crossings.
+
+`make budgets` runs every unit and then the block, and `make budgets BUDGET_BUILD=default` runs the 16-SM units alone.
+
+The outputs below are not driven straight from a flop in the 4-SM netlists (`make budgets-UNIT`). Bits counts the bits that go through logic or come from an input, out of the port's width, and the arrival is the worst of those bits after the clock edge, input delay included where the path starts at an input. Constant bits are left out. The cluster barrier has no such output, and every output of the control unit that goes through logic arrives within 201 ps.
+
+| Unit | Output | Bits | Worst arrival (ps) | Worst startpoint |
+|---|---|---|---|---|
+| Request agent | `posted_fail_status_o` | 3 of 3 | 1,067 | `u_coalesce/work` |
+| | `tracker_start_o` | 64 of 128 | 1,090 | `u_coalesce/work` |
+| | `posted_fail_o` | 1 of 1 | 962 | `u_coalesce/work` |
+| | `side_done_ready_o` | 1 of 1 | 737 | `wrsp_ready_i` |
+| | `net_valid_o`, `own_valid_o` | 1 of 1 each | 567 | `hold_dest_i` |
+| | `write_acked_o` | 1 of 1 | 509 | `u_tracker.rsp_q_tag` |
+| | `idle_o` | 1 of 1 | 489 | `u_reassemble/u_ctx_fifo/stored` |
+| | `issue_ready_o` | 1 of 1 | 485 | `issue_beat_i` |
+| | `net_flit_o`, `own_flit_o` | 365 of 365 each | 453 | `u_inject.read_ptr` |
+| | `own_hold_o` | 1 of 1 | 231 | `u_coalesce/u_gather/flit_valid_o` |
+| Bulk engine | `read_o` | 544 of 1,697 | 962 | `stream_copy_q` |
+| | `count_valid_o` | 1 of 1 | 833 | `check_q` |
+| | `count_mask_o` | 16 of 16 | 730 | `node_cfg_i` |
+| | `net_flit_o` | 350 of 365 | 686 | `u_send.u_desc.read_ptr` |
+| | `copy_start_o` | 8 of 8 | 598 | `state_q` |
+| | `cmd_ready_o` | 1 of 1 | 437 | `state_q` |
+| | `busy_dest_o` | 16 of 16 | 365 | `state_q` |
+| | `idle_o`, `copy_busy_o`, `net_valid_o`, `read_valid_o` | all | 276 | `state_q` |
+| Transaction barriers | `wait_start_o` | 64 of 64 | 753 | `done_i` |
+| | `retire_o` | 1 of 1 | 405 | `op_grant_i` |
+| | `op_o` | 4 of 177 | 396 | `node_id_i` |
+| | `idle_o` | 1 of 1 | 393 | `ready` |
+| | `op_valid_o` | 1 of 1 | 158 | `head_status` |
+| Scope unit | `wait_start_o` | 64 of 64 | 542 | `cbar_release_i` |
+| | `idle_o`, `fence_start_o`, `fence_busy_o` | 1 of 1 each | 423 | `rel_waiting` |
+| | `posted_status_o` | 3 of 3 | 180 | `exit_shown` |
+| Multicast stage | `load_o` | 4 of 4 | 603 | `stage_offered_i` |
+| | `fork_o` | 4 of 4 | 505 | `first_i` |
+| | `stage_request_o` | 16 of 16 | 436 | `room_i` |
+| | `reserved_o` | 4 of 4 | 165 | `holder_o` |
+| Request router | `out_flit_o` | all | 281 | `out_bank_q` of an output buffer |
+| Response router | `out_flit_o` | all | 309 | `out_bank_q` of an output buffer |
+| Control | `ecc_inject_o`, `remote_share_o`, `irq_o` | 9 of 14 | 201 | `g_inject.inject_sm_q` |
+
+Logic alone joins these ports (`make budgets-UNIT`): in the request agent `issue_beat_i` and `enable_i` to `issue_ready_o`, `hold_dest_i` to `net_valid_o` and `own_valid_o`, and `wrsp_ready_i` and `side_done_valid_i` to `side_done_ready_o` (362 ps at most), in the bulk engine `node_cfg_i` to `count_valid_o`, `count_mask_o` and `net_flit_o` and `node_id_i` to `net_flit_o` (371 ps), in the transaction barriers `done_i` and `done_valid_i` to `wait_start_o`, `op_grant_i` to `retire_o` and `node_id_i` to `op_o` (378 ps), in the scope unit `cbar_release_i` to `wait_start_o` (167 ps), and in the multicast stage `first_i`, `second_i`, `head_valid_i`, `head_multi_i` and `stage_offered_i` to `load_o` and `fork_o` and `room_i` to `stage_request_o` (228 ps). The routers, the control unit and the cluster barrier have none. The longest internal delays behind an input are the bulk engine's `hold_dest_i` (981 ps), the request agent's `wrsp_ready_i` (801 ps) and `node_cfg_i` (791 ps), and the control unit's `paddr_i` (712 ps), which comes from a block port. The 16-SM netlists of the request agent, both routers, the scope unit and the control unit (`make budgets BUDGET_BUILD=default`) list the same ports, with arrivals within 100 ps of the 4-SM ones.
+
 ## Layout with `make pnr`
 
 `make pnr` takes the 4-SM, 64 KiB build (4 SMs, 64 KiB per SM, 32 banks, 64 trackers, every feature) through the stock OpenROAD flow on ASAP7, from synthesis to the final report, at 533 MHz (1.875 ns) at the slow (WC) and fast (BC) corners. Each unit is synthesized and laid out as its own top level from the same `syn/config.mk` and `syn/imd.sdc` as `make synth`. The make variable `SYNTH_BUILD=4sm_64k` selects the build's defines and gives the routers and the multicast stage 4 ports. Every unit has its own flow variant under `build/pnr`, and you can lay out one with `make pnr-UNIT` (for example `make pnr-scope`). The rules are in `syn/pnr.mk`. You need the OpenROAD flow scripts, named by `FLOW_HOME`.
