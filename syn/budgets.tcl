@@ -224,6 +224,7 @@ proc region {instance} {
   if {$found eq ""} {
     set module [expr {$below_top eq "NULL" || [get_full_name $below_top] eq "" ? $::top \
       : [get_name [$below_top cell]]}]
+    regsub {\$.*} $module {} module
     set found "glue in $module"
   }
   dict set ::region_of $key $found
