@@ -20,6 +20,8 @@ BUDGET_BLOCK_UNITS ?= req_agent=u_node[./]u_req_agent$$ target=u_node[./]u_targe
   txbar=u_target[./]u_txbar$$ bulk=u_node[./]u_bulk$$ scope=u_node[./]u_scope$$ \
   req_router=^u_req_router$$ rsp_router=^u_rsp_router$$ ctrl=^u_ctrl$$ cbar=^u_cbar$$
 BUDGET_THREADS ?= 2
+# Modules to empty before timing, for example the nodes but the first, where memory is short
+BUDGET_BLOCK_STUBS ?=
 
 # Ask the flow for the slow-corner libraries and the unit's top module
 BUDGET_FLOW = $(MAKE) --no-print-directory -s -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
@@ -37,6 +39,7 @@ define BUDGET_RUN
 	BUDGETS_NAME=$(1) BUDGETS_MODE=$(2) BUDGETS_TOP=$$top BUDGETS_LIBS="$$libs" \
 	  BUDGETS_NETLISTS="$(5)" BUDGETS_SDC=$(ROOT)/syn/imd.sdc BUDGETS_REPORT=$$report \
 	  BUDGETS_UNITS="$(BUDGET_BLOCK_UNITS)" BUDGETS_THREADS=$(BUDGET_THREADS) \
+	  BUDGETS_STUBS='$(if $(filter block,$(2)),$(BUDGET_BLOCK_STUBS))' \
 	  sta -no_splash -exit $(ROOT)/syn/budgets.tcl > $(BUDGETS_WORK)/$(BUDGET_BUILD)/$(1).log 2>&1; \
 	status=$$?; grep "^budgets-\|^FAIL\|^PASS" $(BUDGETS_WORK)/$(BUDGET_BUILD)/$(1).log; \
 	[ $$status -eq 0 ] && grep -q "^PASS budgets-$(1)$$" $(BUDGETS_WORK)/$(BUDGET_BUILD)/$(1).log \

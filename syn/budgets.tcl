@@ -35,10 +35,42 @@ foreach lib [need_env BUDGETS_LIBS] {
   if {![file readable $lib]} { fail "no library $lib" }
   if {[catch {read_liberty $lib} message]} { fail "reading $lib: $message" }
 }
+set stubs 0
 foreach netlist [need_env BUDGETS_NETLISTS] {
   if {![file readable $netlist]} { fail "no netlist $netlist" }
+
+  # Empty the modules named by BUDGETS_STUBS, keeping their ports, to fit the memory at hand
+  if {[info exists env(BUDGETS_STUBS)] && $env(BUDGETS_STUBS) ne ""} {
+    set stubbed [file join [file dirname $report_file] "$name.[file tail $netlist]"]
+    set in [open $netlist]
+    set copy [open $stubbed w]
+    set empty 0
+    set header 0
+    set count 0
+    while {[gets $in line] >= 0} {
+      if {[regexp {^module\s+\\?(\S+)} $line -> module]} {
+        set empty [regexp -- $env(BUDGETS_STUBS) $module]
+        incr count $empty
+        set header 1
+      }
+      if {$empty && !$header && ![regexp {^\s*(input|output|inout)\s} $line] \
+          && ![regexp {^endmodule} $line]} {
+        continue
+      }
+      if {[string first ");" $line] >= 0} { set header 0 }
+      puts $copy $line
+    }
+    close $in
+    close $copy
+    incr stubs $count
+    puts "budgets-$name: emptied $count modules of $netlist"
+    set netlist $stubbed
+  }
   puts "budgets-$name: read $netlist"
   if {[catch {read_verilog $netlist} message]} { fail "reading $netlist: $message" }
+}
+if {[info exists env(BUDGETS_STUBS)] && $env(BUDGETS_STUBS) ne "" && $stubs == 0} {
+  fail "no module matches $env(BUDGETS_STUBS)"
 }
 if {[catch {link_design $top} message] || ![sta::network_is_linked]} {
   fail "linking $top: $message"
