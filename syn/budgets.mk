@@ -40,8 +40,8 @@ define BUDGET_RUN
 	  BUDGETS_NETLISTS="$(5)" BUDGETS_SDC=$(ROOT)/syn/imd.sdc BUDGETS_REPORT=$$report \
 	  BUDGETS_UNITS="$(BUDGET_BLOCK_UNITS)" BUDGETS_THREADS=$(BUDGET_THREADS) \
 	  BUDGETS_STUBS='$(if $(filter block,$(2)),$(BUDGET_BLOCK_STUBS))' \
-	  sta -no_splash -exit $(ROOT)/syn/budgets.tcl > $(BUDGETS_WORK)/$(BUDGET_BUILD)/$(1).log 2>&1; \
-	status=$$?; grep "^budgets-\|^FAIL\|^PASS" $(BUDGETS_WORK)/$(BUDGET_BUILD)/$(1).log; \
+	  sta -no_splash -exit $(ROOT)/syn/budgets.tcl 2>&1 | tee $(BUDGETS_WORK)/$(BUDGET_BUILD)/$(1).log \
+	  | grep --line-buffered "^budgets-\|^FAIL\|^PASS"; status=$${PIPESTATUS[0]}; \
 	[ $$status -eq 0 ] && grep -q "^PASS budgets-$(1)$$" $(BUDGETS_WORK)/$(BUDGET_BUILD)/$(1).log \
 	  || { grep -q "^FAIL" $(BUDGETS_WORK)/$(BUDGET_BUILD)/$(1).log \
 	       || tail -5 $(BUDGETS_WORK)/$(BUDGET_BUILD)/$(1).log; echo "FAIL budgets-$(1)"; exit 1; }; \
