@@ -382,12 +382,15 @@ proc block_budgets {} {
   set ::crossings {}
   set ::failures [dict create]
 
-  # Paths into a unit from another unit, from glue or from the block ports
+  # Paths into a unit from another unit, from glue or from the block ports, which end in that
+  # unit. A path that runs on into a third unit is counted at its last crossing.
   dict for {key pins} $entering {
     lassign [split $key >] from unit
     set pins [lsort -unique $pins]
+    if {![dict exists $endpoints $unit]} { continue }
+    set ends [dict get $endpoints $unit]
     if {![string match "glue in *" $from]} {
-      crossing "$from > $unit" -through $pins
+      crossing "$from > $unit" -through $pins -to $ends
       continue
     }
     set sources [dict create]
@@ -399,11 +402,12 @@ proc block_budgets {} {
         fail "no startpoints in $source, which drives $unit through $from"
       }
       if {$source eq "block port"} {
-        crossing "block port > $from > $unit" -from [all_inputs] -through $pins
+        crossing "block port > $from > $unit" -from [all_inputs] -through $pins -to $ends
       } elseif {[string match "glue in *" $source]} {
-        crossing "$source > $unit" -from [dict get $startpoints $source] -through $pins
+        crossing "$source > $unit" -from [dict get $startpoints $source] -through $pins -to $ends
       } else {
-        crossing "$source > $from > $unit" -from [dict get $startpoints $source] -through $pins
+        crossing "$source > $from > $unit" -from [dict get $startpoints $source] -through $pins \
+          -to $ends
       }
     }
   }
