@@ -213,6 +213,13 @@ The outputs below are not driven straight from a flop in the 4-SM netlists (`mak
 | | `issue_ready_o` | 1 of 1 | 485 | `issue_beat_i` |
 | | `net_flit_o`, `own_flit_o` | 365 of 365 each | 453 | `u_inject.read_ptr` |
 | | `own_hold_o` | 1 of 1 | 231 | `u_coalesce/u_gather/flit_valid_o` |
+| Target | `wait_start_o` | 64 of 64 | 692 | `u_atomic/write_poisoned` |
+| | `rsp_flit_o` | 288 of 288 | 668 | `u_slots/u_ring.drain_slot_o` of a response queue |
+| | `wait_ready_o` | 1 of 1 | 587 | `lmem_req_valid_i` |
+| | `idle_o`, `own_ready_o`, `lmem_req_ready_o` | 1 of 1 each | 576 | `u_banks/init_done_o` |
+| | `rsp_valid_o` | 1 of 1 | 450 | `u_slots/u_ring.drain_slot_o` of a response queue |
+| | `lmem_rsp_o`, `lmem_rsp_valid_o` | all | 391 | `u_lrsp/u_ring.drain_slot_o` |
+| | `local_write_done_o` | 1 of 1 | 346 | `u_lrsp/u_ring.waiting_o` |
 | Bulk engine | `read_o` | 544 of 1,697 | 962 | `stream_copy_q` |
 | | `count_valid_o` | 1 of 1 | 833 | `check_q` |
 | | `count_mask_o` | 16 of 16 | 730 | `node_cfg_i` |
@@ -237,7 +244,20 @@ The outputs below are not driven straight from a flop in the 4-SM netlists (`mak
 | Response router | `out_flit_o` | all | 309 | `out_bank_q` of an output buffer |
 | Control | `ecc_inject_o`, `remote_share_o`, `irq_o` | 9 of 14 | 201 | `g_inject.inject_sm_q` |
 
-Logic alone joins these ports (`make budgets-UNIT`): in the request agent `issue_beat_i` and `enable_i` to `issue_ready_o`, `hold_dest_i` to `net_valid_o` and `own_valid_o`, and `wrsp_ready_i` and `side_done_valid_i` to `side_done_ready_o` (362 ps at most), in the bulk engine `node_cfg_i` to `count_valid_o`, `count_mask_o` and `net_flit_o` and `node_id_i` to `net_flit_o` (371 ps), in the transaction barriers `done_i` and `done_valid_i` to `wait_start_o`, `op_grant_i` to `retire_o` and `node_id_i` to `op_o` (378 ps), in the scope unit `cbar_release_i` to `wait_start_o` (167 ps), and in the multicast stage `first_i`, `second_i`, `head_valid_i`, `head_multi_i` and `stage_offered_i` to `load_o` and `fork_o` and `room_i` to `stage_request_o` (228 ps). The routers, the control unit and the cluster barrier have none. The longest internal delays behind an input are the bulk engine's `hold_dest_i` (981 ps), the request agent's `wrsp_ready_i` (801 ps) and `node_cfg_i` (791 ps), and the control unit's `paddr_i` (712 ps), which comes from a block port. The 16-SM netlists of the request agent, both routers, the scope unit and the control unit (`make budgets BUDGET_BUILD=default`) list the same ports, with arrivals within 100 ps of the 4-SM ones.
+Logic alone joins these ports (`make budgets-UNIT`): in the request agent `issue_beat_i` and `enable_i` to `issue_ready_o`, `hold_dest_i` to `net_valid_o` and `own_valid_o`, and `wrsp_ready_i` and `side_done_valid_i` to `side_done_ready_o` (362 ps at most), in the bulk engine `node_cfg_i` to `count_valid_o`, `count_mask_o` and `net_flit_o` and `node_id_i` to `net_flit_o` (371 ps), in the transaction barriers `done_i` and `done_valid_i` to `wait_start_o`, `op_grant_i` to `retire_o` and `node_id_i` to `op_o` (378 ps), in the target `lmem_req_valid_i` and `wait_valid_i` to `own_ready_o`, `lmem_req_valid_i` to `wait_ready_o` and `node_id_i` to `rsp_flit_o` (212 ps), in the scope unit `cbar_release_i` to `wait_start_o` (167 ps), and in the multicast stage `first_i`, `second_i`, `head_valid_i`, `head_multi_i` and `stage_offered_i` to `load_o` and `fork_o` and `room_i` to `stage_request_o` (228 ps). The routers, the control unit and the cluster barrier have none. The target's `node_cfg_i`, `rsp_ready_i` and `remote_share_i` miss the period alone (−1,888, −1,886 and −1,004 ps into the bank macros' write data), which is the target's known failure and not a budget question. Among inputs that pass alone, the longest internal delays are the bulk engine's `hold_dest_i` (981 ps), the request agent's `wrsp_ready_i` (801 ps) and `node_cfg_i` (791 ps), and the control unit's `paddr_i` (712 ps), which comes from a block port. The 16-SM netlists of the request agent, both routers, the scope unit and the control unit (`make budgets BUDGET_BUILD=default`) list the same ports, with arrivals within 100 ps of the 4-SM ones.
+
+The stitched 4-SM netlist of `make gate-netlist` holds 2,303,022 cells. It was not timed whole, because the shared machine's memory was taken by other whole-block runs, so the block was timed with nodes 1 to 3 emptied to their ports (`make budgets-block BUDGET_BLOCK_STUBS='^imd_node\$$imd_top\.g_node\[[123]\]'`), which peaked at 2.7 GB. `BUDGET_BLOCK_STUBS` is a regular expression on module names, and every module it matches keeps only its ports. Node 0 holds the same unit netlists as the other three, so every pair of units meets at least once, but the loads of the emptied nodes on nets that reach every node are missing. The run had not finished every pair of units when this was written. The pairs it had timed are below, with the worst path that ends in the second unit.
+
+| From | Into | Worst slack (ps) |
+|---|---|---|
+| Top glue (exit state through `hold_dest_i`) | Request agent | −1,710 |
+| Block ports | Request agent | +699 |
+| Target | Request agent | +854 |
+| Control | Request agent | +915 |
+
+The failing path runs from a state register of the exit logic (`imd_exit`) into the request agent's `hold_dest_i`, through its combinational path to `net_valid_o` (listed above), into the node's send arbiter and back into the agent's `net_ready_i`, and it ends in the agent's `in_flight` register. Nearly all of its delay sits in two cells of the node glue between the agent's `net_valid_o` and the ready inputs of the agent and the bulk engine, an AO21x1 that drives 370 loads and the inverter after it. The glue netlist is mapped without buffering or sizing, so this is a property of the stitched netlist rather than of the unit budgets. The agent's own share of the path, from the port to `net_valid_o` and from `net_ready_i` to the register, is 192 and 457 ps in `make budgets-req_agent`, which leaves 1,226 ps of the period for the exit register, the arbiter and the buffering of its output. A path of the same shape ends in the bulk engine, which the same cell reaches. Among the pairs timed, no failing path runs from one unit netlist straight into another.
+
+The following was not covered. The 16-SM block has no stitched netlist, so no crossing of the default build has been timed, and the 16-SM unit lists exist only for the request agent, both routers, the scope unit and the control unit, because `make synth` had not finished the others. The pairs of units not in the table above were not timed, and neither were nodes 1 to 3. The multicast stage is flattened into the request router's netlist, so its boundary is timed only as part of the router. The timing uses an ideal clock and no wire parasitics, so the wires between units after placement are not counted, and hold is not checked across boundaries.
 
 ## Layout with `make pnr`
 
