@@ -303,6 +303,37 @@ proc crossing {label args} {
   }
 }
 
+# Trace glue back from pins to the unit outputs, glue registers and block inputs that feed it
+proc glue_sources {pins} {
+  set sources [dict create]
+  set seen [dict create]
+  set queue {}
+  foreach pin $pins {
+    lappend queue {*}[sta::net_driver_pins [$pin net]]
+  }
+  for {set next 0} {$next < [llength $queue]} {incr next} {
+    set driver [lindex $queue $next]
+    set key [get_full_name $driver]
+    if {[dict exists $seen $key]} { continue }
+    dict set seen $key 1
+    set region [pin_region $driver]
+    if {![string match "glue in *" $region]} {
+      dict lappend sources $region $driver
+      continue
+    }
+    set instance [$driver instance]
+    if {[dict exists $::glue_registers [get_full_name $instance]]} {
+      dict lappend sources $region $instance
+      continue
+    }
+    foreach input [get_pins -of_objects $instance -filter "direction == input"] {
+      set net [$input net]
+      if {$net ne "NULL"} { lappend queue {*}[sta::net_driver_pins $net] }
+    }
+  }
+  return $sources
+}
+
 proc block_budgets {} {
   global name
 
@@ -375,8 +406,11 @@ proc block_budgets {} {
     dict lappend endpoints [pin_region $pin] $pin
   }
   set startpoints [dict create]
+  set ::glue_registers [dict create]
   foreach cell [all_registers -cells] {
-    dict lappend startpoints [region $cell] $cell
+    set region [region $cell]
+    dict lappend startpoints $region $cell
+    if {[string match "glue in *" $region]} { dict set ::glue_registers [get_full_name $cell] 1 }
   }
 
   set ::crossings {}
@@ -393,21 +427,13 @@ proc block_budgets {} {
       crossing "$from > $unit" -through $pins -to $ends
       continue
     }
-    set sources [dict create]
-    foreach pin [get_fanin -to $pins -flat -startpoints_only] {
-      dict set sources [pin_region $pin] 1
-    }
-    foreach source [dict keys $sources] {
-      if {$source ne "block port" && ![dict exists $startpoints $source]} {
-        fail "no startpoints in $source, which drives $unit through $from"
-      }
+    dict for {source drivers} [glue_sources $pins] {
       if {$source eq "block port"} {
-        crossing "block port > $from > $unit" -from [all_inputs] -through $pins -to $ends
+        crossing "block port > $from > $unit" -from $drivers -through $pins -to $ends
       } elseif {[string match "glue in *" $source]} {
-        crossing "$source > $unit" -from [dict get $startpoints $source] -through $pins -to $ends
+        crossing "$source > $unit" -from $drivers -through $pins -to $ends
       } else {
-        crossing "$source > $from > $unit" -from [dict get $startpoints $source] -through $pins \
-          -to $ends
+        crossing "$source > $from > $unit" -through $drivers -through $pins -to $ends
       }
     }
   }
