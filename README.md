@@ -195,7 +195,7 @@ Each unit is timed alone with 375 ps outside every port, so the block meets 1.87
 `make budgets` checks this with OpenSTA (`sta` on the path) at the slow corner, with the ASAP7 and RAM macro libraries that the flow names for `syn/config.mk`, the clock of `syn/imd.sdc`, an ideal clock and no wire parasitics. Recovery and removal checks are left out, as in the synthesis timing. The script is `syn/budgets.tcl` and the rules are in `syn/budgets.mk`. It runs outside CI, and it fails if a netlist, a library or a section of its report is missing.
 
 - `make budgets-UNIT` (for example `make budgets-scope`) reads one unit's 4-SM netlist, the one that `make pnr-synth-UNIT` writes, and with `BUDGET_BUILD=default` the 16-SM netlist of `make synth-UNIT`. `BUDGET_NETLISTS` names another results folder. It traces every output bit back through buffers and inverters and lists by port the outputs that end at logic, an input port, a RAM macro or a constant, with the worst arrival at the port. It gives every input port its worst internal delay and lists every pair of ports joined by logic alone. The report goes to `build/budgets/BUILD/UNIT.md`.
-- `make budgets-block` times the stitched 4-SM netlist that `make gate-netlist` writes (`build/gate/imd_top.v`, or `BUDGET_BLOCK_NETLIST`) with the same SDC on the block's ports. The units are found by their instance paths (`BUDGET_BLOCK_UNITS`), the transaction barriers inside each target among them, and every other cell is glue of the node or of the top. For each unit input the script looks at what drives it, and for each unit output at what it drives, and asks OpenSTA for the worst paths through those hierarchical pins: from another unit, from glue registers or block inputs through glue, and out of a unit into glue registers, block outputs or the parent unit's own logic. Failing paths are listed by register, with bit indices left out. The worst path from a unit's registers to its own registers is reported apart, so that the target's own failures do not hide the crossings.
+- `make budgets-block` times the stitched 4-SM netlist that `make gate-netlist` writes (`build/gate/imd_top.v`, or `BUDGET_BLOCK_NETLIST`) with the same SDC on the block's ports. The units are found by their instance paths (`BUDGET_BLOCK_UNITS`), the transaction barriers inside each target among them, and every other cell is glue of the node or of the top. For each unit input the script looks at what drives it, and for each unit output at what it drives, and asks OpenSTA for the worst paths through those hierarchical pins: from another unit, from glue registers or block inputs through glue, and out of a unit into glue registers, block outputs or the parent unit's own logic. A path into a unit is counted only where it ends in that unit, so a path through several units is counted at its last crossing. Failing paths are listed by register, with bit indices left out. The worst path from a unit's registers to its own registers is reported apart, so that the target's own failures do not hide the crossings.
 
 `make budgets` runs every unit and then the block, and `make budgets BUDGET_BUILD=default` runs the 16-SM units alone.
 
