@@ -246,18 +246,37 @@ The outputs below are not driven straight from a flop in the 4-SM netlists (`mak
 
 Logic alone joins these ports (`make budgets-UNIT`): in the request agent `issue_beat_i` and `enable_i` to `issue_ready_o`, `hold_dest_i` to `net_valid_o` and `own_valid_o`, and `wrsp_ready_i` and `side_done_valid_i` to `side_done_ready_o` (362 ps at most), in the bulk engine `node_cfg_i` to `count_valid_o`, `count_mask_o` and `net_flit_o` and `node_id_i` to `net_flit_o` (371 ps), in the transaction barriers `done_i` and `done_valid_i` to `wait_start_o`, `op_grant_i` to `retire_o` and `node_id_i` to `op_o` (378 ps), in the target `lmem_req_valid_i` and `wait_valid_i` to `own_ready_o`, `lmem_req_valid_i` to `wait_ready_o` and `node_id_i` to `rsp_flit_o` (212 ps), in the scope unit `cbar_release_i` to `wait_start_o` (167 ps), and in the multicast stage `first_i`, `second_i`, `head_valid_i`, `head_multi_i` and `stage_offered_i` to `load_o` and `fork_o` and `room_i` to `stage_request_o` (228 ps). The routers, the control unit and the cluster barrier have none. The target's `node_cfg_i`, `rsp_ready_i` and `remote_share_i` miss the period alone (−1,888, −1,886 and −1,004 ps into the bank macros' write data), which is the target's known failure and not a budget question. Among inputs that pass alone, the longest internal delays are the bulk engine's `hold_dest_i` (981 ps), the request agent's `wrsp_ready_i` (801 ps) and `node_cfg_i` (791 ps), and the control unit's `paddr_i` (712 ps), which comes from a block port. The 16-SM netlists of the request agent, both routers, the scope unit and the control unit (`make budgets BUDGET_BUILD=default`) list the same ports, with arrivals within 100 ps of the 4-SM ones.
 
-The stitched 4-SM netlist of `make gate-netlist` holds 2,303,022 cells. It was not timed whole, because the shared machine's memory was taken by other whole-block runs, so the block was timed with nodes 1 to 3 emptied to their ports (`make budgets-block BUDGET_BLOCK_STUBS='^imd_node\$$imd_top\.g_node\[[123]\]'`), which peaked at 2.7 GB. `BUDGET_BLOCK_STUBS` is a regular expression on module names, and every module it matches keeps only its ports. Node 0 holds the same unit netlists as the other three, so every pair of units meets at least once, but the loads of the emptied nodes on nets that reach every node are missing. The run had not finished every pair of units when this was written. The pairs it had timed are below, with the worst path that ends in the second unit.
+The stitched 4-SM netlist of `make gate-netlist` holds 2,303,022 cells. It was not timed whole, because the shared machine's memory was taken by other whole-block runs, so the block was timed with nodes 1 to 3 emptied to their ports (`make budgets-block BUDGET_BLOCK_STUBS='^imd_node\$$imd_top\.g_node\[[123]\]'`), which took 6 minutes and 2.8 GB. `BUDGET_BLOCK_STUBS` is a regular expression on module names, and every module it matches keeps only its ports. Node 0 holds the same unit netlists as the other three, so every pair of units meets, but the loads of the emptied nodes on nets that reach every node are missing. Every figure below is from that run, and the full lists are in `build/budgets/4sm_64k/block.md`.
 
-| From | Into | Worst slack (ps) |
-|---|---|---|
-| Top glue (exit state through `hold_dest_i`) | Request agent | −1,710 |
-| Block ports | Request agent | +699 |
-| Target | Request agent | +854 |
-| Control | Request agent | +915 |
+Every path that runs from one unit netlist straight into another, with no glue between, meets 1.875 ns, except three that are the target's own failure. The table gives the worst path that ends in the second unit.
 
-The failing path runs from a state register of the exit logic (`imd_exit`) into the request agent's `hold_dest_i`, through its combinational path to `net_valid_o` (listed above), into the node's send arbiter and back into the agent's `net_ready_i`, and it ends in the agent's `in_flight` register. Nearly all of its delay sits in two cells of the node glue between the agent's `net_valid_o` and the ready inputs of the agent and the bulk engine, an AO21x1 that drives 370 loads and the inverter after it. The glue netlist is mapped without buffering or sizing, so this is a property of the stitched netlist rather than of the unit budgets. The agent's own share of the path, from the port to `net_valid_o` and from `net_ready_i` to the register, is 192 and 457 ps in `make budgets-req_agent`, which leaves 1,226 ps of the period for the exit register, the arbiter and the buffering of its output. A path of the same shape ends in the bulk engine, which the same cell reaches. Among the pairs timed, no failing path runs from one unit netlist straight into another.
+| From | Into | Worst slack (ps) | Worst path |
+|---|---|---|---|
+| Target | Transaction barriers | −2,312 | `u_atomic/correct_stage_o` to `u_txbar/head_status` |
+| Transaction barriers | Target | −2,061 | `u_atomic/correct_stage_o` through the barriers to `u_slots/u_ring.busy_o` of a response queue |
+| Control | Target | −1,689 | `node_cfg_o` to the write data of a bank macro |
+| Bulk engine | Scope unit | +474 | `check_q` to `u_count.count` |
+| Request agent | Control | +479 | `u_coalesce/work` to `u_watchdog/expire_q` |
+| Request agent | Scope unit | +715 | `u_coalesce/work` to `posted_status` |
+| Target | Request agent | +854 | `u_banks/init_done_o` to `in_flight` |
+| Control | Request agent | +915 | `node_cfg_o` to `u_coalesce/buf_fail_offset` |
+| Bulk engine | Control | +982 | `state_q` to `u_watchdog/expire_q` |
+| Target | Scope unit | +1,012 | `u_lrsp/u_ring.waiting_o` to `u_count.count` |
+| Request agent | Target | +1,081 | `u_inject.read_ptr` to `u_ingress/u_local_queue.storage` |
+| Response router | Request agent, bulk engine | +1,101, +1,117 | output buffer to `in_flight`, `status_q` |
+| Target | Response router, control | +1,135, +1,145 | response queue to an input buffer macro, `init_done_o` to `prdata_o` |
+| Control | Bulk engine, scope unit, cluster barrier | +1,180, +1,263, +1,430 | `node_cfg_o` |
+| Scope unit | Control, bulk engine, cluster barrier, request agent | +1,232 or more | |
+| Cluster barrier | Scope unit, control | +1,316, +1,563 | `release_o`, `phase_o` |
+| Target | Bulk engine, request router | +1,388, +1,573 | |
+| Request router | Target | +1,421 | `out_valid_o` to an ingress queue |
+| Request agent | Bulk engine | +1,687 | `side_cmd_o` to `check_copy` |
 
-The following was not covered. The 16-SM block has no stitched netlist, so no crossing of the default build has been timed, and the 16-SM unit lists exist only for the request agent, both routers, the scope unit and the control unit, because `make synth` had not finished the others. The pairs of units not in the table above were not timed, and neither were nodes 1 to 3. The multicast stage is flattened into the request router's netlist, so its boundary is timed only as part of the router. The timing uses an ideal clock and no wire parasitics, so the wires between units after placement are not counted, and hold is not checked across boundaries.
+The three failing pairs start or end in the target's failing logic. The paths between the target and its transaction barriers start at the atomic unit's correct stage, the start of the target's worst path, and the control unit's `node_cfg_o` reaches the bank macros through the target's `node_cfg_i`, which fails by 1,888 ps with the target alone. None of them is a budget failure, and they close with the target.
+
+Every other failing crossing runs through the node glue, and its slack is set by the glue netlist. `make gate-netlist` maps the glue without buffering or sizing, so a few glue cells drive hundreds of loads. The worst paths, down to −6,085 ps, go through the local memory multiplexer's select into the target's local queue, the scope unit's counters and the bulk engine's descriptor store. The done arbiter's grant takes paths from the `done_valid_o` registers of the scope unit, bulk engine and transaction barriers to the request agent, the scope unit and the barriers at −3,748 to −3,180 ps, and the send arbiter's grant takes paths from the request agent through `net_valid_o` to the agent's and the bulk engine's `net_ready_i` and the request router's input buffers at −1,815 to −1,411 ps. On the path from the exit logic's `hold_dest` into the agent (−1,710 ps), an AO21x1 of the node glue drives 370 loads. The units' own shares of these paths are small: the agent's `hold_dest_i` to `net_valid_o` and `net_ready_i` to its register take 192 and 457 ps in `make budgets-req_agent`, which leaves 1,226 ps for the exit register, the arbiter and the buffering of its grant. These crossings must be timed again on a netlist with buffered glue before they can be called met or failed. Inside one unit, the target's worst path is −2,993 ps, the request router's +221 ps, the response router's +594 ps, the control unit's +870 ps and the cluster barrier's +1,560 ps. The worst paths of the other units leave through the node glue and come back.
+
+The following was not covered. The 16-SM block has no stitched netlist, so no crossing of the default build has been timed, and the 16-SM unit lists exist only for the request agent, both routers, the scope unit and the control unit, because `make synth` had not finished the others. Nodes 1 to 3 were not timed, and the crossings through the node glue have no meaningful slack until the glue is buffered. The multicast stage is flattened into the request router's netlist, so its boundary is timed only as part of the router. The timing uses an ideal clock and no wire parasitics, so the wires between units after placement are not counted, and hold is not checked across boundaries.
 
 ## Layout with `make pnr`
 
