@@ -190,7 +190,7 @@ The request agent's lane images (8,192 bits) and assembly register (4,096 bits) 
 
 ### Budgets across unit boundaries
 
-Each unit is timed alone with 375 ps outside every port, so the block meets 1.875 ns only if every path that crosses a unit boundary fits in one period when its two halves are added. The sending unit's half is the arrival at its output after the clock edge, and the receiving unit's half is its internal delay, which is the period less the 375 ps input delay and the input's slack (the time from the port to the capturing register, setup included). An output driven straight from a flop, through at most buffers and inverters, arrives one clock-to-output delay after the edge, which is inside the 375 ps that the receiving unit assumes. Only outputs that go through logic can break the budget, and only where their arrival is later than 375 ps.
+Each unit is timed alone with 375 ps outside every port, so the block meets 1.875 ns only if every path that crosses a unit boundary fits in one period when its two halves are added. The sending unit's half is the arrival at its output after the clock edge, and the receiving unit's half is its internal delay, which is the period less the 375 ps input delay and the input's slack (the time from the port to the capturing register, setup included). An output driven straight from a flop, through at most buffers and inverters, arrives one clock-to-output delay after the edge, which is inside the 375 ps that the receiving unit assumes. A crossing can break the budget only where the output goes through logic and arrives later than 375 ps, or where glue between the units adds delay of its own.
 
 `make budgets` checks this with OpenSTA (`sta` on the path) at the slow corner, with the ASAP7 and RAM macro libraries that the flow names for `syn/config.mk`, the clock of `syn/imd.sdc`, an ideal clock and no wire parasitics. Recovery and removal checks are left out, as in the synthesis timing. The script is `syn/budgets.tcl` and the rules are in `syn/budgets.mk`. It runs outside CI, and it fails if a netlist, a library or a section of its report is missing.
 
@@ -274,7 +274,7 @@ Every path that runs from one unit netlist straight into another, with no glue b
 
 The three failing pairs start or end in the target's failing logic. The paths between the target and its transaction barriers start at the atomic unit's correct stage, the start of the target's worst path, and the control unit's `node_cfg_o` reaches the bank macros through the target's `node_cfg_i`, which fails by 1,888 ps with the target alone. None of them is a budget failure, and they close with the target.
 
-Every other failing crossing runs through the node glue, and its slack is set by the glue netlist. `make gate-netlist` maps the glue without buffering or sizing, so a few glue cells drive hundreds of loads. The worst paths, down to −6,085 ps, run from the SM's local memory requests (`lmem_req_valid_i`) and the bulk engine's reads through the local memory multiplexer into the target's local queue, the scope unit's counters and the bulk engine's descriptor store. Paths from the `done_valid_o` registers of the scope unit, bulk engine and transaction barriers through the done arbiter to the request agent, the scope unit and the barriers fail by 3,180 to 3,748 ps, and paths from the request agent through the send arbiter to the agent's and the bulk engine's ready inputs and the request router's input buffers by 1,411 to 1,815 ps. On the path from the exit logic's `hold_dest` into the agent (−1,710 ps), an AO21x1 of the node glue drives 370 loads. The units' own shares of these paths are small: the agent's `hold_dest_i` to `net_valid_o` and `net_ready_i` to its register take 192 and 457 ps in `make budgets-req_agent`, which leaves 1,226 ps for the exit register, the arbiter and the buffering of its grant. These crossings must be timed again on a netlist with buffered glue before they can be called met or failed. Inside one unit, the target's worst path is −2,993 ps, the request router's +221 ps, the response router's +594 ps, the control unit's +870 ps and the cluster barrier's +1,560 ps. The worst paths of the other units leave through the node glue and come back.
+Every other failing crossing runs through the node glue, and its slack is set by the glue netlist. `make gate-netlist` maps the glue without buffering or sizing, so a few glue cells drive hundreds of loads. The worst paths, down to −6,085 ps, run from the SM's local memory requests (`lmem_req_valid_i`) and the bulk engine's reads through the local memory multiplexer into the target's local queue, the scope unit's counters and the bulk engine's descriptor store. Paths from the `done_valid_o` registers of the scope unit, bulk engine and transaction barriers through the done arbiter to the request agent, the scope unit and the barriers fail by 3,180 to 3,748 ps, and paths from the request agent through the send arbiter to the agent's and the bulk engine's ready inputs and the request router's input buffers by 1,411 to 1,815 ps. On the path from the exit logic's `hold_dest` into the agent (−1,710 ps), an AO21x1 of the node glue drives 370 loads. The agent's own share of that path is 192 ps from `hold_dest_i` to `net_valid_o` and 457 ps from `net_ready_i` to its register (`make budgets-req_agent`), which leaves 1,226 ps for the exit register, the arbiter and the buffering of its grant. These crossings must be timed again on a netlist with buffered glue before they can be called met or failed. Inside one unit, the target's worst path is −2,993 ps, the request router's +221 ps, the response router's +594 ps, the control unit's +870 ps and the cluster barrier's +1,560 ps. The worst paths of the other units leave through the node glue and come back.
 
 The following was not covered. The 16-SM block has no stitched netlist, so no crossing of the default build has been timed, and the 16-SM unit lists exist only for the request agent, both routers, the scope unit and the control unit, because `make synth` had not finished the others. Nodes 1 to 3 were not timed, and the crossings through the node glue have no meaningful slack until the glue is buffered. The multicast stage is flattened into the request router's netlist, so its boundary is timed only as part of the router. The timing uses an ideal clock and no wire parasitics, so the wires between units after placement are not counted, and hold is not checked across boundaries.
 
