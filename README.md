@@ -372,7 +372,7 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 - With 16 banks a bulk copy counted into a barrier whose word shares banks with the copy's data runs at 80% of the same copy without a barrier (24.6 against 30.5 B/cycle at 7 SMs, `copy_bandwidth`, `make test-top`), short of 90%. A 128-byte packet writes each bank twice at 16 banks, so the barrier's banks have no free cycle for the update's read and write-back. The 32-bank builds reach 99%.
 - The target misses 533 MHz by 2,823 ps before placement (`make synth`), and every path of the target with less than 190 ps of slack is still open. The worst path runs from the atomic pipeline's correct stage through the warp head's same-address hold, bank pick and merge offer, the arbiter's choice and grant chain, and the bank port multiplexer into a bank macro. A second design that registered the bank ports and the heads' grants reached -2,559 ps (`make synth-target`) but failed a 7-SM top-level test, so it was not kept. The target document gives both attempts.
 - The request router misses 1.875 ns by 459 ps before placement (`make synth`), on the path from a multicast stage's held outputs through the allocation into an output's room register. Registering the outputs' room took 268 ps off the router's worst path of the previous release, and the multicast path that remains must be split as the router document describes.
-- The budgets of paths that cross unit boundaries, with 375 ps outside each port, have not been shown to add up to one period, and the unit outputs that are not driven straight from a flop have not been listed.
+- Budgets across unit boundaries are only partly shown (`make budgets-block`, see "Budgets across unit boundaries"). Every path from one unit netlist straight into another meets 1.875 ns except three that are the target's own failure, but the crossings through the node glue fail by up to 6,085 ps on a glue netlist that `make gate-netlist` maps without buffering, and must be timed again with buffered glue. Nodes 1 to 3 of the stitched netlist were emptied for want of memory, and no 16-SM block has been stitched or timed.
 - `make pnr` has laid out the cluster barrier, the scope unit, the control unit and the multicast stage, and all four pass. The bulk engine and the transaction barriers have not been laid out (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone. The request agent's reassembler (64,615 cells) and the request router's own module (about 156,000) are past that size even alone. The target's synthesis at 4 SMs, started before its submodules were kept, did not finish. The cluster barrier and the scope unit were laid out before the port delays were referenced to a register's clock pin, and have not been laid out again.
 - `make xstart` starts every unit of the 4-SM build from X, and every control output of each is known from the first cycle after reset. `make xstart-top` has not run on the stitched netlist of the whole block (see "Netlist of the whole block"), and only an earlier stitched netlist with a 16-SM target has been started from X. The glue of the stitched netlist is mapped by a plain Yosys run outside the flow and is not timed.
 - `make formal` proves the cluster barrier, the FIFO, the slot ring and the multicast stage in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The Murphi pipeline model does not hold the bulk head's barrier update register.
