@@ -65,6 +65,7 @@ include model/model.mk
 include dv/mutants/mutants.mk
 include syn/pnr.mk
 include dv/gate/gate.mk
+include dv/gate/gatetest.mk
 
 # Lint every shipped build with Verilator and slang
 lint: $(addprefix lint-,$(SHIPPED_BUILDS))
