@@ -1,91 +1,110 @@
 # Top-level tests on the 4-SM, 64 KiB netlists
 
-# Run outside CI. The whole block's netlist is GATE_NETLIST, and the unit netlists come from the
-# synthesis step of make pnr unless GATE_UNIT_RESULTS names a folder that holds them already.
-GATE_WORK = $(BUILD)/gate_test
-GATE_NETLIST ?= $(BUILD)/gate/imd_top.v
-GATE_UNIT_RESULTS ?= $(PNR_WORK)/results/asap7/imd
-GATE_UNIT_GIVEN := $(filter command line environment,$(origin GATE_UNIT_RESULTS))
+# Run outside CI. The whole block's netlist is GATE_TEST_NETLIST, and the unit netlists come from the
+# synthesis step of make pnr unless GATE_TEST_RESULTS names a folder that holds them already.
+GATE_TEST_WORK = $(BUILD)/gate_test
+GATE_TEST_NETLIST ?= $(BUILD)/gate/imd_top.v
+GATE_TEST_RESULTS ?= $(PNR_WORK)/results/asap7/imd
+GATE_TEST_GIVEN := $(filter command line environment,$(origin GATE_TEST_RESULTS))
 GATE_TESTS ?= sizes
-GATE_TIMEOUT ?= 7200
-GATE_JOBS ?= 2
-GATE_BLOCK_CELLS ?= 20000
-GATE_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM
-GATE_LIB_GROUPS := AO INVBUF OA SEQ SIMPLE
-GATE_RTL_FILES := $(shell grep -v '^\s*$$' $(RTL_F))
-GATE_PACKAGES := $(filter %_pkg.sv,$(GATE_RTL_FILES))
-GATE_DEPS = dv/gate/imd_macros.v dv/gate/imd_gate_netlist.py $(TOP_TB_DEPS) $(TOP_RTL_DEPS)
+GATE_TEST_TIMEOUT ?= 7200
+GATE_TEST_JOBS ?= 2
+GATE_TEST_BLOCK_CELLS ?= 20000
+GATE_TEST_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_TEST_LIB_GROUPS := AO INVBUF OA SEQ SIMPLE
+GATE_TEST_RTL_FILES := $(shell grep -v '^\s*$$' $(RTL_F))
+GATE_TEST_PACKAGES := $(filter %_pkg.sv,$(GATE_TEST_RTL_FILES))
+GATE_TEST_DEPS = dv/gate/imd_macros.v dv/gate/imd_gate_netlist.py $(TOP_TB_DEPS) $(TOP_RTL_DEPS)
 
 # The scope properties are bound into the RTL scope unit and read its internal counters
-GATE_SCOPE_BIND := dv/formal/imd_scope_check.sv dv/formal/imd_scope_bind.sv
-gate_tb_sources = $(if $(filter imd_scope imd_top,$(1)),$(filter-out $(GATE_SCOPE_BIND),$(TOP_TB_SOURCES)),\
+GATE_TEST_SCOPE_BIND := dv/formal/imd_scope_check.sv dv/formal/imd_scope_bind.sv
+gate_tb_sources = $(if $(filter imd_scope imd_top,$(1)),$(filter-out $(GATE_TEST_SCOPE_BIND),$(TOP_TB_SOURCES)),\
   $(TOP_TB_SOURCES))
 
 # The node's assertions read the scope unit's counters. With that unit a netlist, the node is read
 # with SYNTHESIS defined, which leaves its assertions out and every other file's in.
-GATE_PROBES_scope := rtl/imd_node.sv
-gate_rtl_files = $(foreach file,$(filter-out rtl/imd_$(1).sv,$(GATE_RTL_FILES)),\
-  $(if $(filter $(file),$(GATE_PROBES_$(1))),$(GATE_WORK)/synthesis_on.sv $(file) $(GATE_WORK)/synthesis_off.sv,$(file)))
+GATE_TEST_PROBES_scope := rtl/imd_node.sv
+gate_probes = $(foreach unit,$(1),$(GATE_TEST_PROBES_$(unit)))
+gate_rtl_files = $(foreach file,$(filter-out $(patsubst %,rtl/imd_%.sv,$(1)),$(GATE_TEST_RTL_FILES)),\
+  $(if $(filter $(file),$(call gate_probes,$(1))),$(GATE_TEST_WORK)/synthesis_on.sv $(file) $(GATE_TEST_WORK)/synthesis_off.sv,$(file)))
 
-.PHONY: gate-test gate-cxx
+# Units whose netlists make gate-test-units takes together. The routers are left out, because
+# both are the one RTL module imd_router, and so is the multicast stage, whose netlist carries
+# whole flits where the router passes it row numbers. The target is left out, and its transaction
+# barriers are taken instead, so that a run need not wait for the target's hour of synthesis.
+GATE_TEST_UNITS ?= req_agent bulk scope txbar ctrl cbar
 
-gate-test: TOP_TIMEOUT = $(GATE_TIMEOUT)
-gate-test-%: TOP_TIMEOUT = $(GATE_TIMEOUT)
+.PHONY: gate-test gate-test-units gate-cxx
+
+gate-test: TOP_TIMEOUT = $(GATE_TEST_TIMEOUT)
+gate-test-%: TOP_TIMEOUT = $(GATE_TEST_TIMEOUT)
 
 # Whole block
-gate-test: $(GATE_WORK)/top/Vimd_tb_top
+gate-test: $(GATE_TEST_WORK)/top/Vimd_tb_top
 	@$(call gate_run,top,4sm_64k_gate)
 
-$(GATE_WORK)/top/Vimd_tb_top: $(GATE_NETLIST) $(GATE_DEPS)
-	$(call gate_build,$(GATE_WORK)/top,rtl/imd_top.sv,imd_top,$(GATE_NETLIST),$(GATE_PACKAGES))
+$(GATE_TEST_WORK)/top/Vimd_tb_top: $(GATE_TEST_NETLIST) $(GATE_TEST_DEPS)
+	$(call gate_build,$(GATE_TEST_WORK)/top,imd_top,$(GATE_TEST_NETLIST),$(GATE_TEST_PACKAGES))
 
-$(GATE_NETLIST):
-	@echo "FAIL gate-test: no netlist $@"; exit 1
+# The netlist is made by make gate-netlist
+%/imd_top.v:
+	@echo "FAIL gate-test: no netlist $@, run make gate-netlist"; exit 1
 
-# RTL with one unit replaced by its netlist
+# RTL with one unit, or the units of GATE_TEST_UNITS, replaced by their netlists
+gate-test-units:
+	@$(call gate_units,$(GATE_TEST_UNITS),units)
+
 gate-test-%:
-	@[ -f rtl/imd_$*.sv ] || { echo "FAIL gate-test-$*: no RTL file rtl/imd_$*.sv for the unit"; exit 1; }
-	@$(if $(GATE_UNIT_GIVEN),true,$(MAKE) --no-print-directory pnr-synth-$*)
-	@$(MAKE) --no-print-directory $(GATE_WORK)/unit_$*/Vimd_tb_top
-	@$(call gate_run,unit_$*,4sm_64k_gate_$*)
+	@$(call gate_units,$*,unit_$*)
 
-$(GATE_WORK)/unit_%/Vimd_tb_top: $(GATE_UNIT_RESULTS)/%/1_2_yosys.v $(GATE_DEPS) \
-  $(GATE_WORK)/synthesis_on.sv $(GATE_WORK)/synthesis_off.sv
-	$(call gate_build,$(GATE_WORK)/unit_$*,rtl/imd_$*.sv,imd_$*,$<,$(call gate_rtl_files,$*))
+define gate_units
+for unit in $(1); do [ -f rtl/imd_$$unit.sv ] \
+  || { echo "FAIL gate-test: no RTL file rtl/imd_$$unit.sv for the unit $$unit"; exit 1; }; done
+$(if $(GATE_TEST_GIVEN),,@$(MAKE) --no-print-directory $(addprefix pnr-synth-,$(1)))
+@for unit in $(1); do [ -f $(GATE_TEST_RESULTS)/$$unit/1_2_yosys.v ] \
+  || { echo "FAIL gate-test: no netlist $(GATE_TEST_RESULTS)/$$unit/1_2_yosys.v"; exit 1; }; done
+@$(MAKE) --no-print-directory $(GATE_TEST_WORK)/$(2)/Vimd_tb_top GATE_TEST_BUILD_UNITS="$(1)"
+@$(call gate_run,$(2),4sm_64k_gate_$(2))
+endef
 
-$(GATE_UNIT_RESULTS)/%/1_2_yosys.v:
-	@echo "FAIL gate-test-$*: no netlist $@"; exit 1
+$(GATE_TEST_WORK)/unit%/Vimd_tb_top: $(foreach unit,$(GATE_TEST_BUILD_UNITS),$(GATE_TEST_RESULTS)/$(unit)/1_2_yosys.v) \
+  $(GATE_TEST_DEPS) $(GATE_TEST_WORK)/synthesis_on.sv $(GATE_TEST_WORK)/synthesis_off.sv
+	$(call gate_build,$(GATE_TEST_WORK)/unit$*,$(addprefix imd_,$(GATE_TEST_BUILD_UNITS)),\
+	  $(foreach unit,$(GATE_TEST_BUILD_UNITS),$(GATE_TEST_RESULTS)/$(unit)/1_2_yosys.v),\
+	  $(call gate_rtl_files,$(GATE_TEST_BUILD_UNITS)))
 
-$(GATE_WORK)/synthesis_on.sv $(GATE_WORK)/synthesis_off.sv:
-	@mkdir -p $(GATE_WORK)
+$(GATE_TEST_WORK)/synthesis_on.sv $(GATE_TEST_WORK)/synthesis_off.sv:
+	@mkdir -p $(GATE_TEST_WORK)
 	@echo '`$(if $(findstring _on,$(notdir $@)),define,undef) SYNTHESIS' > $@
 
-# Build the testbench on a netlist: folder, RTL file and module, netlists, RTL files kept. Every
-# cell is written as its Liberty function, and the RAM macros keep their models. The Verilator run
-# and the C++ compile are measured apart, because the compile runs GATE_JOBS at once.
+# Build the testbench on netlists: folder, modules, their netlists, RTL files kept. Every cell is
+# written as its Liberty function, and the RAM macros keep their models. The Verilator run and the
+# C++ compile are measured apart, because the compile runs GATE_TEST_JOBS at once.
 define gate_build
 @rm -f $(1)/Vimd_tb_top
 @mkdir -p $(1)
 @command -v $(VERILATOR) > /dev/null || { echo "FAIL gate-test: $(VERILATOR) is not on PATH"; exit 1; }
 @[ -x /usr/bin/time ] || { echo "FAIL gate-test: no /usr/bin/time"; exit 1; }
 @[ -n "$(FLOW_HOME)" ] || { echo "FAIL gate-test: FLOW_HOME is not set"; exit 1; }
-@libs=""; for group in $(GATE_LIB_GROUPS); do \
-  file=$$(ls $(GATE_LIBS)/asap7sc7p5t_$${group}_RVT_TT_nldm_*.lib* 2> /dev/null); \
+@libs=""; for group in $(GATE_TEST_LIB_GROUPS); do \
+  file=$$(ls $(GATE_TEST_LIBS)/asap7sc7p5t_$${group}_RVT_TT_nldm_*.lib* 2> /dev/null); \
   [ $$(echo "$$file" | wc -w) -eq 1 ] \
-    || { echo "FAIL gate-test: no single $$group Liberty file in $(GATE_LIBS)"; exit 1; }; \
+    || { echo "FAIL gate-test: no single $$group Liberty file in $(GATE_TEST_LIBS)"; exit 1; }; \
   libs="$$libs $$file"; done; \
-python3 dv/gate/imd_gate_netlist.py --rtl $(2) --module $(3) --netlist $(4) --liberty $$libs \
-  --out-netlist $(1)/netlist.v --out-wrapper $(1)/wrapper.sv --out-config $(1)/blocks.vlt \
-  --block-cells $(GATE_BLOCK_CELLS)
-@echo "gate-test: verilate $(3) from its netlist, log in $(1)/build.log"
+for pair in $(join $(addsuffix =,$(2)),$(3)); do module=$${pair%%=*}; \
+  python3 dv/gate/imd_gate_netlist.py --rtl rtl/$$module.sv --module $$module --netlist $${pair#*=} \
+    --liberty $$libs --out-netlist $(1)/$${module}_netlist.v --out-wrapper $(1)/$${module}_wrapper.sv \
+    --out-config $(1)/$${module}_blocks.vlt --block-cells $(GATE_TEST_BLOCK_CELLS) || exit 1; done
+@echo "gate-test: verilate $(2) from the netlists, log in $(1)/build.log"
 @/usr/bin/time -v -o $(1)/verilate.time $(VERILATOR) $(TOP_VERILATOR_FLAGS) -Werror-USERERROR --main --exe \
-  --hierarchical $(1)/blocks.vlt $(TOP_DEFINES_4sm_64k) $(5) $(1)/wrapper.sv $(1)/netlist.v \
-  dv/gate/imd_macros.v $(call gate_tb_sources,$(3)) -Mdir $(1)/obj -o ../Vimd_tb_top > $(1)/build.log 2>&1 \
-  || { tail -30 $(1)/build.log; echo "FAIL gate-test: Verilator on $(3)"; exit 1; }
+  --hierarchical $(foreach module,$(2),$(1)/$(module)_blocks.vlt) $(TOP_DEFINES_4sm_64k) $(4) \
+  $(foreach module,$(2),$(1)/$(module)_wrapper.sv $(1)/$(module)_netlist.v) dv/gate/imd_macros.v \
+  $(call gate_tb_sources,$(2)) -Mdir $(1)/obj -o ../Vimd_tb_top > $(1)/build.log 2>&1 \
+  || { tail -30 $(1)/build.log; echo "FAIL gate-test: Verilator on $(2)"; exit 1; }
 @$(call gate_time,$(1)/verilate.time,verilated)
-@echo "gate-test: compile the C++ with $(GATE_JOBS) jobs"
-@/usr/bin/time -v -o $(1)/compile.time $(MAKE) --no-print-directory gate-cxx GATE_OBJ=$(1)/obj \
-  >> $(1)/build.log 2>&1 || { tail -30 $(1)/build.log; echo "FAIL gate-test: C++ compile of $(3)"; exit 1; }
+@echo "gate-test: compile the C++ with $(GATE_TEST_JOBS) jobs"
+@/usr/bin/time -v -o $(1)/compile.time $(MAKE) --no-print-directory gate-cxx GATE_TEST_OBJ=$(1)/obj \
+  >> $(1)/build.log 2>&1 || { tail -30 $(1)/build.log; echo "FAIL gate-test: C++ compile of $(2)"; exit 1; }
 @$(call gate_time,$(1)/compile.time,compiled)
 endef
 
@@ -96,21 +115,23 @@ gate_time = awk -F': ' '/User time/ {cpu += $$2} /System time/ {cpu += $$2} \
   END {printf "gate-test: $(2) in %.0f s (%.0f s CPU), largest process %.2f GB\n", wall, cpu, rss}' $(1)
 
 # Compile the hierarchical blocks first, because the class lists that top_cxx_make gives its make
-# call would reach their make calls too
+# call would reach their make calls too. The netlists compile at -O0, which took two thirds of the
+# time of -O1, because a test runs a few thousand cycles.
+GATE_TEST_BLOCK_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0
 gate-cxx:
-	+@cd $(GATE_OBJ) && libs=$$(sed -n '/^VM_HIER_LIBS/,/^$$/p' Vimd_tb_top_hier.mk | grep -o '[^ ]*\.a') && \
+	+@cd $(GATE_TEST_OBJ) && libs=$$(sed -n '/^VM_HIER_LIBS/,/^$$/p' Vimd_tb_top_hier.mk | grep -o '[^ ]*\.a') && \
 	echo "C++: $$(echo $$libs | wc -w) hierarchical blocks" && \
-	$(MAKE) --no-print-directory -f Vimd_tb_top.mk $(TOP_CXX_OPT) OBJCACHE= -j$(GATE_JOBS) $$libs
-	+@$(call top_cxx_make,$(GATE_OBJ),$(TOP_CXX_OPT) OBJCACHE= -j$(GATE_JOBS))
+	$(MAKE) --no-print-directory -f Vimd_tb_top.mk $(GATE_TEST_BLOCK_OPT) OBJCACHE= -j$(GATE_TEST_JOBS) $$libs
+	+@$(call top_cxx_make,$(GATE_TEST_OBJ),$(TOP_CXX_OPT) OBJCACHE= -j$(GATE_TEST_JOBS))
 
 # Run each test of GATE_TESTS in a folder: folder, configuration name
 define gate_run
 status=0; \
 $(foreach t,$(GATE_TESTS),\
   if [ -z "$(call top_case_field,$(t),$(t),2)" ]; then echo "FAIL $(t) $(2): no test $(t) in $(TOP_CASES)"; \
-    status=1; else ( $(call top_run,$(2),$(t),$(GATE_WORK)/$(1),/usr/bin/time -v -o $(t).time \
-    ./Vimd_tb_top,$(GATE_WORK)/$(1)/build.failed) ) || status=1; \
-    $(call gate_time,$(GATE_WORK)/$(1)/$(t).time,ran $(t)); \
-    grep -q '^PASS' $(GATE_WORK)/$(1)/$(t).result || status=1; fi; ) \
+    status=1; else ( $(call top_run,$(2),$(t),$(GATE_TEST_WORK)/$(1),/usr/bin/time -v -o $(t).time \
+    ./Vimd_tb_top,$(GATE_TEST_WORK)/$(1)/build.failed) ) || status=1; \
+    $(call gate_time,$(GATE_TEST_WORK)/$(1)/$(t).time,ran $(t)); \
+    grep -q '^PASS' $(GATE_TEST_WORK)/$(1)/$(t).result || status=1; fi; ) \
 [ $$status -eq 0 ] && echo "PASS gate-test $(2)" || { echo "FAIL gate-test $(2)"; exit 1; }
 endef
