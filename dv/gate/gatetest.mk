@@ -52,11 +52,12 @@ $(GATE_TEST_WORK)/top/Vimd_tb_top: $(GATE_TEST_NETLIST) $(GATE_TEST_DEPS)
 
 # RTL with one unit, or the units of GATE_TEST_UNITS, replaced by their netlists
 gate-test-units:
-	@$(call gate_units,$(GATE_TEST_UNITS),units)
+	@$(call gate_units,$(GATE_TEST_UNITS),units,4sm_64k_gate_units)
 
 gate-test-%:
-	@$(call gate_units,$*,unit_$*)
+	@$(call gate_units,$*,unit_$*,4sm_64k_gate_$*)
 
+# Check the unit files, build and run: units, folder, configuration name
 define gate_units
 for unit in $(1); do [ -f rtl/imd_$$unit.sv ] \
   || { echo "FAIL gate-test: no RTL file rtl/imd_$$unit.sv for the unit $$unit"; exit 1; }; done
@@ -64,7 +65,7 @@ $(if $(GATE_TEST_GIVEN),,@$(MAKE) --no-print-directory $(addprefix pnr-synth-,$(
 @for unit in $(1); do [ -f $(GATE_TEST_RESULTS)/$$unit/1_2_yosys.v ] \
   || { echo "FAIL gate-test: no netlist $(GATE_TEST_RESULTS)/$$unit/1_2_yosys.v"; exit 1; }; done
 @$(MAKE) --no-print-directory $(GATE_TEST_WORK)/$(2)/Vimd_tb_top GATE_TEST_BUILD_UNITS="$(1)"
-@$(call gate_run,$(2),4sm_64k_gate_$(2))
+@$(call gate_run,$(2),$(3))
 endef
 
 $(GATE_TEST_WORK)/unit%/Vimd_tb_top: $(foreach unit,$(GATE_TEST_BUILD_UNITS),$(GATE_TEST_RESULTS)/$(unit)/1_2_yosys.v) \

@@ -7,7 +7,7 @@ import re
 import sys
 
 SUFFIX = "_gate"
-NAME = r"(?:\\\S+\s|[A-Za-z_][\w$]*)"
+NAME = r"(?:\\\S+|[A-Za-z_][\w$]*)"
 MODULE = re.compile(rf"module\s+({NAME})\s*\(")
 INSTANCE = re.compile(rf"\s*({NAME})\s+({NAME})\s*\(")
 DECLARATION = re.compile(rf"\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?({NAME})\s*;")
@@ -146,11 +146,13 @@ def cell_verilog(spec, statement, instance):
 def prepare_netlist(paths, top, cells, output):
     """Copy the netlists with every module renamed and every cell written as its function.
     Return the top's ports, each module's cell count and the modules it instantiates."""
-    modules = set()
+    modules = {}
     for path in paths:
         with open(path) as netlist:
-            modules.update(MODULE.match(line).group(1).strip() for line in netlist
-                           if line.startswith("module "))
+            for line in netlist:
+                if line.startswith("module "):
+                    name = MODULE.match(line).group(1).strip()
+                    modules[name] = plain_name(name, modules.values())
     if top not in modules:
         fail(f"no module {top} in {' '.join(paths)}")
 
@@ -175,7 +177,7 @@ def prepare_netlist(paths, top, cells, output):
                     module = MODULE.match(line).group(1).strip()
                     counts[module] = 0
                     children[module] = []
-                    out.write(line.replace(module, module + SUFFIX, 1))
+                    out.write(line.replace(module, modules[module], 1))
                     continue
                 found = INSTANCE.match(line)
                 if found and found.group(1) in cells:
@@ -189,7 +191,7 @@ def prepare_netlist(paths, top, cells, output):
                 if found and found.group(1).strip() in modules:
                     child = found.group(1).strip()
                     children[module].append(child)
-                    line = line.replace(child, child + SUFFIX, 1)
+                    line = line.replace(child, modules[child], 1)
                 elif module == top:
                     found = DECLARATION.match(line)
                     if found:
@@ -200,7 +202,19 @@ def prepare_netlist(paths, top, cells, output):
         if statement is not None:
             fail(f"{path} ends inside the instance {instance}")
     out.close()
-    return ports, counts, children
+    return ports, counts, children, modules
+
+
+def plain_name(name, taken):
+    """Return a module name without the escaped characters of slang's instance paths, because
+    Verilator matches a hierarchical block to its instances by the plain name."""
+    base = re.sub(r"\W", "_", name.lstrip("\\")) + SUFFIX
+    candidate = base
+    number = 0
+    while candidate in taken:
+        number += 1
+        candidate = f"{base}_{number}"
+    return candidate
 
 
 def total_cells(module, counts, children, memo):
@@ -263,7 +277,7 @@ def port_names(port_list):
     return names
 
 
-def write_wrapper(path, module, header, ports):
+def write_wrapper(path, module, netlist_module, header, ports):
     lines = [f"// {module} netlist under the RTL module's header", "", "`default_nettype none", "",
              header, "", "  // Check the RTL port widths against the netlist"]
     for name, width in ports:
@@ -271,7 +285,7 @@ def write_wrapper(path, module, header, ports):
                   f"    $error(\"{module}.{name} is %0d bits in the RTL and {width} in the netlist\","
                   f" $bits({name}));",
                   "  end"]
-    lines += ["", f"  {module}{SUFFIX} u_gate ("]
+    lines += ["", f"  {netlist_module} u_gate ("]
     lines += [f"    .{name}({name})," for name, _ in ports]
     lines[-1] = lines[-1].rstrip(",")
     lines += ["  );", "", "endmodule", "", "`default_nettype wire", ""]
@@ -296,7 +310,8 @@ def main():
     print(f"gate netlist: {len(cells)} cell functions from {len(args.liberty)} Liberty files")
     header, rtl_ports = rtl_header(args.rtl, args.module)
     print(f"gate netlist: write {' '.join(args.netlist)} with each cell as its function")
-    ports, counts, children = prepare_netlist(args.netlist, args.module, cells, args.out_netlist)
+    ports, counts, children, names = prepare_netlist(args.netlist, args.module, cells,
+                                                     args.out_netlist)
 
     # Compare the port names. Widths are compared when Verilator elaborates the wrapper, which
     # the testbench build turns into an error with -Werror-USERERROR.
@@ -305,7 +320,7 @@ def main():
     extra = [name for name in netlist_names if name not in rtl_ports]
     if missing or extra:
         fail(f"{args.module} ports missing from the netlist {missing}, not in the RTL {extra}")
-    write_wrapper(args.out_wrapper, args.module, header, ports)
+    write_wrapper(args.out_wrapper, args.module, names[args.module], header, ports)
 
     # Verilate the netlist's top and every large module as hierarchical blocks, each of them once
     # however often it is instantiated, which bounds Verilator's memory by the largest block
@@ -315,11 +330,11 @@ def main():
     with open(args.out_config, "w") as out:
         out.write("`verilator_config\n")
         for module in blocks:
-            out.write(f"hier_block -module \"{module.lstrip(chr(92))}{SUFFIX}\"\n")
+            out.write(f"hier_block -module \"{names[module]}\"\n")
     total = total_cells(args.module, counts, children, memo)
     print(f"gate netlist: {args.module} holds {total} cells, verilated as {len(blocks)} blocks")
     for module in blocks:
-        print(f"gate netlist: block {module.lstrip(chr(92))}{SUFFIX} of {total_cells(module, counts, children, memo)}"
+        print(f"gate netlist: block {names[module]} of {total_cells(module, counts, children, memo)}"
               f" cells, {counts[module]} of its own")
 
 

@@ -229,6 +229,22 @@ Every row is from `make pnr` (one unit with `make pnr-UNIT`). The cluster barrie
 
 The results and the outputs checked are from `make xstart`, and the cells and flops from the synthesis step it runs (`make pnr-synth-UNIT`). None of these units contains a RAM macro, so the macro models have not been run yet. The flops without reset hold data and masks that are loaded together with a reset valid or busy flag (the parked waits of the transaction barriers, the stage flits and destination masks of the multicast stage, and the packet buffer, command check stage and copy descriptors of the bulk engine), and none of them reached a checked output.
 
+### Top-level tests on netlists
+
+`make gate-test` runs the top-level testbench (`dv/tb/imd_tb_top.sv` in Verilator) on the netlist of the whole 4-SM, 64 KiB block that `make gate-netlist` stitches (`build/gate/imd_top.v`, or the file that `GATE_TEST_NETLIST` names), and the testbench checks the design against the reference model as it does on the RTL. `make gate-test-UNIT` runs the same test on the RTL with one unit replaced by its netlist from the synthesis step of `make pnr` (for example `make gate-test-req_agent`). `make gate-test-units` replaces the units of `GATE_TEST_UNITS` at once, by default the request agent, bulk engine, scope unit, transaction barriers, control and cluster barrier. `GATE_TEST_RESULTS` names a folder that already holds the unit netlists, and then the synthesis step is not run. These targets are not part of CI. The test is `sizes` from `dv/tests/cases/top_tests.txt` (`GATE_TESTS` sets the list). Every SM stores and loads back every access size from 1 to 16 bytes, 240 instructions in all, first to its own rank and then to random ranks of its 4-SM cluster or spread over all of them, and the test ends by reading every word of every SM's memory through the local port against the model. It runs about 2,000 cycles.
+
+Verilator does not take the UDPs and timing checks of the flow's ASAP7 cell models. `dv/gate/imd_gate_netlist.py` therefore writes every cell instance as its function from the flow's RVT Liberty files, with one assignment per output and one process per flop or latch that includes its asynchronous clear and preset. It accepts only the NOT, AND and OR operators of Liberty, and a cell without a function (the clock gates) is left as an instance with no model, so the build fails on it. The RAM macros use `dv/gate/imd_macros.v`. The script also gives every netlist module a plain name ending in `_gate`, because Verilator finds a hierarchical block's instances by a plain name and slang's names hold instance paths, and it places the netlist's top, which has no parameters, under a wrapper with the RTL module's own header. The wrapper connects every port by name, and the build fails on a port name that differs and, through `-Werror-USERERROR`, on a width that differs. The netlist's top and every module of 20,000 cells or more (`GATE_TEST_BLOCK_CELLS`) are verilated as hierarchical blocks, one at a time, so each is verilated once however often it is instantiated. The netlists compile at -O0. Flops without reset start at 0, as every register does in the RTL tests. Starting from X is covered by `make xstart`. With the scope unit as a netlist, its property checker (`dv/formal/imd_scope_bind.sv`) and the node's assertions are left out, because both read its internal counters. Every other RTL assertion stays on.
+
+| Make target | Netlists | Cells | Verilator: wall, CPU, largest process | C++ compile: wall, CPU, largest process | `sizes` |
+|---|---|---|---|---|---|
+| `make gate-test-ctrl` | control | 14,060 | 67 s, 66 s, 0.89 GB | 403 s, 588 s, 0.40 GB | pass |
+| `make gate-test-req_agent` | request agent in each node | 4 x 193,546 | 570 s, 566 s, 1.44 GB | 2,418 s, 3,271 s, 1.96 GB | pass |
+| `make gate-test-units` | request agent, bulk engine, scope unit and transaction barriers in each node, control, cluster barrier | 983,635 | 828 s, 814 s, 1.76 GB | 900 s, 1,193 s, 1.20 GB | pass |
+
+Each build ran with 2 compile jobs on the shared machine, and the compile time includes about 500 CPU seconds for the testbench. The first two rows compiled their netlists at -O1, before the change to -O0. All three rows were built while the names kept slang's escaped paths, so the request agent's block also held its nested blocks, which were verilated and compiled a second time on their own. `sizes` took 14 CPU seconds with the netlists of `make gate-test-units`. Most of the request agent's time is its own module, which holds the coalescer's lane images (17,949 cells, 12,288 of them flops) and is 95 MB of C++. Its netlist holds 11 RAM macros, so these runs are the first that use the macro models. With the inverter that drives `prdata_o[0]` in the control netlist changed to a buffer, `make gate-test-ctrl` fails at the first check of `LAUNCH_STATUS` (reads 0x100, expected 0x101). The multicast stage cannot be tested this way. Its netlist was synthesized with the default flit type (1,460 bits on `head_flit_i` and `stage_flit_o`), while the request router passes it 16-bit row numbers, and the width check stops the build.
+
+`make gate-test` has not yet run to the end. The netlist that `make gate-netlist` writes holds 2,303,022 cells, and the build splits it into 19 blocks (the top, the four nodes, the request agent and target with their large submodules, the bulk engine and the routers). On a stitched netlist of 2,448,078 cells from a trial of the stitching, with the same 19 blocks, the Verilator run held 5.0 GB at the testbench level, and each block's own run allocated 3.7 to 3.8 GB more by Verilator's count. Each block took about 100 s, and the coalescer 290 s. The run was stopped from outside after 11 of the 19 blocks. The whole block should therefore verilate within about 9 GB, but neither its compile nor its test has been measured.
+
 ## Known issues
 
 Each line is a failing test, a missed target or a part not yet built. Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
