@@ -117,7 +117,8 @@ gate_time = awk -F': ' '/User time/ {cpu += $$2} /System time/ {cpu += $$2} \
 
 # Compile the hierarchical blocks first, because the class lists that top_cxx_make gives its make
 # call would reach their make calls too. The netlists compile at -O0, which took two thirds of the
-# time of -O1, because a test runs a few thousand cycles.
+# time of -O1 on the request agent's address check. A test runs only a few thousand cycles, so the
+# slower model costs little.
 GATE_TEST_BLOCK_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0
 gate-cxx:
 	+@cd $(GATE_TEST_OBJ) && libs=$$(sed -n '/^VM_HIER_LIBS/,/^$$/p' Vimd_tb_top_hier.mk | grep -o '[^ ]*\.a') && \
