@@ -66,6 +66,7 @@ include dv/mutants/mutants.mk
 include syn/pnr.mk
 include dv/gate/gate.mk
 include syn/budgets.mk
+include dv/gate/gatetest.mk
 
 # Lint every shipped build with Verilator and slang
 lint: $(addprefix lint-,$(SHIPPED_BUILDS))
