@@ -27,12 +27,29 @@ UNIT_TOP_top := imd_top
 UNIT_PARAMS_req_router = Ports $(BUILD_PORTS) Channels 2 Multicast 1
 UNIT_PARAMS_mcast = Ports $(BUILD_PORTS)
 
+# Target parts for make pnr. The flit heads and the response slots default to the ordered
+# queue, and the wrappers under syn/ set the other queues and the ingress entry type.
+UNIT_TOP_target_ingress := imd_target_ingress_unit
+UNIT_TOP_target_flit_ordered := imd_target_flit
+UNIT_TOP_target_flit_bulk := imd_target_flit_bulk
+UNIT_TOP_target_flit_own := imd_target_flit_own
+UNIT_TOP_target_rsp_ordered := imd_target_rsp
+UNIT_TOP_target_rsp_own := imd_target_rsp_own
+UNIT_TOP_target_bulk := imd_target_bulk
+UNIT_TOP_target_warp := imd_target_warp
+UNIT_TOP_target_lrsp := imd_target_lrsp
+UNIT_TOP_target_arb := imd_target_arb
+UNIT_TOP_target_banks := imd_target_banks
+UNIT_TOP_target_merge := imd_target_merge
+UNIT_TOP_atomic := imd_atomic
+
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT_TOP_$(SYNTH_UNIT))
 export DESIGN_NICKNAME = imd
 export FLOW_VARIANT = $(SYNTH_UNIT)
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REPO_DIR)/rtl/imd.f)) \
-  $(SYN_DIR)/imd_rsp_router.sv
+  $(SYN_DIR)/imd_rsp_router.sv $(addprefix $(SYN_DIR)/,imd_target_ingress_unit.sv \
+  imd_target_flit_bulk.sv imd_target_flit_own.sv imd_target_rsp_own.sv)
 export VERILOG_DEFINES = -D IMD_ASAP7_MACROS $(BUILD_DEFINES)
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(SYNTH_UNIT))
 export SDC_FILE = $(SYN_DIR)/imd.sdc
