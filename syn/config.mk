@@ -91,12 +91,20 @@ UNIT_UTILIZATION_ctrl := 25
 UNIT_UTILIZATION_bulk := 13
 UNIT_UTILIZATION_txbar := 25
 UNIT_UTILIZATION_mcast := 7
+
+# The target banks hold 32 bank macros of 20 by 167 um and 4,250 port bits. The macro placer
+# packed them with only the halos between them, which left no rows beside the macro pins for the
+# hold buffers, so they are placed by a script in pairs around channels.
+UNIT_DIE_target_banks := 0 0 490 388
+UNIT_CORE_target_banks := 2.16 2.16 487.84 385.84
+UNIT_MACROS_target_banks := $(SYN_DIR)/imd_target_banks_macros.tcl
 ifneq ($(UNIT_DIE_$(SYNTH_UNIT)),)
 export DIE_AREA = $(UNIT_DIE_$(SYNTH_UNIT))
 export CORE_AREA = $(UNIT_CORE_$(SYNTH_UNIT))
 else
 export CORE_UTILIZATION = $(or $(UNIT_UTILIZATION_$(SYNTH_UNIT)),$(UNIT_UTILIZATION_default))
 endif
+export MACRO_PLACEMENT_TCL = $(UNIT_MACROS_$(SYNTH_UNIT))
 
 # Repair hold to 20 ps rather than 0, because routed parasitics took the last fraction of a
 # picosecond back on the reset removal check at the slow corner

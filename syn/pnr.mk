@@ -1,11 +1,16 @@
 # Layout of the 4-SM, 64 KiB build
 
 PNR_WORK := $(BUILD)/pnr
-PNR_UNITS ?= cbar scope ctrl bulk txbar mcast target
+PNR_UNITS ?= cbar scope ctrl bulk txbar mcast $(PNR_TARGET_PARTS)
+
+# The target is laid out as its kept submodules, the transaction barriers among them
+PNR_TARGET_PARTS := target_banks target_ingress target_flit_ordered target_flit_bulk \
+  target_flit_own target_rsp_ordered target_rsp_own target_bulk target_arb target_merge atomic
 
 # Units past about 60,000 cells, which need more memory than one build machine has. They fail
 # make pnr until they are split into parts that are laid out alone.
-PNR_TOO_LARGE := req_router rsp_router req_agent
+PNR_TOO_LARGE := req_router rsp_router req_agent target_lrsp
+PNR_CELLS_target_lrsp := 80,852
 
 # Run the flow with one job, as make synth does
 PNR_FLOW = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
@@ -14,8 +19,8 @@ PNR_LOGS = $(PNR_WORK)/logs/asap7/imd/$*
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@python3 syn/pnr_table.py $(PNR_WORK) $(PNR_UNITS)
-	@for unit in $(PNR_TOO_LARGE); do echo "FAIL pnr-$$unit: too large to lay out whole"; done; \
-	  [ -z "$(PNR_TOO_LARGE)" ]
+	@$(foreach unit,$(PNR_TOO_LARGE),echo "FAIL pnr-$(unit): too large to lay out whole$(if \
+	  $(PNR_CELLS_$(unit)), ($(PNR_CELLS_$(unit)) cells))";) [ -z "$(PNR_TOO_LARGE)" ]
 
 # Synthesize on its own first, so that a lock can be held around that step alone
 pnr-synth-%:
