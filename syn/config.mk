@@ -91,6 +91,15 @@ UNIT_UTILIZATION_ctrl := 25
 UNIT_UTILIZATION_bulk := 13
 UNIT_UTILIZATION_txbar := 25
 UNIT_UTILIZATION_mcast := 7
+UNIT_UTILIZATION_target_ingress := 15
+UNIT_UTILIZATION_target_flit_ordered := 7
+UNIT_UTILIZATION_target_flit_bulk := 7
+UNIT_UTILIZATION_target_flit_own := 7
+UNIT_UTILIZATION_target_rsp_ordered := 30
+UNIT_UTILIZATION_target_rsp_own := 30
+UNIT_UTILIZATION_target_arb := 10
+UNIT_UTILIZATION_target_merge := 4
+UNIT_UTILIZATION_atomic := 25
 
 # The target banks hold 32 bank macros of 20 by 167 um and 4,250 port bits. The macro placer
 # packed them with only the halos between them, which left no rows beside the macro pins for the

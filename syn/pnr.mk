@@ -29,6 +29,12 @@ pnr-synth-%:
 	@TMPDIR=/tmp $(PNR_FLOW) synth > /dev/null \
 	  || { tail -30 $(PNR_LOGS)/1_2_yosys.log; echo "FAIL pnr-$* synthesis"; exit 1; }
 
+# Time the 4-SM netlist before placement, as make synth does
+pnr-timing-%: pnr-synth-%
+	@$(PNR_FLOW) run RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing > /dev/null \
+	  || { echo "FAIL pnr-timing-$*"; exit 1; }
+	@echo "pnr-timing-$*: $$(head -1 $(PNR_WORK)/reports/asap7/imd/$*/synth_timing.txt) ps"
+
 pnr-%: pnr-synth-%
 	@echo "pnr: lay out $*"
 	@TMPDIR=/tmp $(PNR_FLOW) finish > $(PNR_LOGS)/pnr.log 2>&1 \
