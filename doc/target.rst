@@ -842,6 +842,137 @@ depth, and every selection by a one-hot pick is an AND-OR. The byte merge
 of a write is still a one-hot selection of up to 32 lanes for every byte
 of every leader, and it is most of the load decode.
 
+Layout
+======
+
+``make pnr`` lays out the target of the 4-SM, 64 KiB build as its parts.
+The whole target is several times the 60,000 cells that a 24 GB build
+machine can lay out, so each kept submodule is synthesized and laid out
+as a unit of its own from the same ``syn/config.mk`` and ``syn/imd.sdc``.
+Each part is timed with 375 ps outside every port, so a path between two
+parts is covered only by these boundary budgets. The flit heads and the
+response slots are laid out once for each queue, because the queue
+(``Source``) changes their logic. Where the flow cannot set a parameter
+of a part, a wrapper under ``syn/`` instantiates it exactly as
+``imd_target`` does.
+
+.. list-table:: Parts of the target at 4 SMs
+   :header-rows: 1
+   :widths: 22 30 12 10 8 18
+
+   * - Unit
+     - Top
+     - Cells
+     - Flops
+     - Macros
+     - Slack before placement (ps)
+   * - ``target_banks``
+     - ``imd_target_banks``
+     - 13,476
+     - 523
+     - 32
+     - -2.3
+   * - ``target_ingress``
+     - ``imd_target_ingress_unit`` (sets ``local_entry_t``)
+     - 48,926
+     - 9,264
+     - 0
+     - +908.9
+   * - ``target_flit_ordered``
+     - ``imd_target_flit``
+     - 5,567
+     - 382
+     - 0
+     - +593.2
+   * - ``target_flit_bulk``
+     - ``imd_target_flit_bulk``
+     - 5,858
+     - 443
+     - 0
+     - +612.0
+   * - ``target_flit_own``
+     - ``imd_target_flit_own``
+     - 5,567
+     - 382
+     - 0
+     - +593.2
+   * - ``target_rsp_ordered``
+     - ``imd_target_rsp``
+     - 10,801
+     - 1,328
+     - 0
+     - +1,040.6
+   * - ``target_rsp_own``
+     - ``imd_target_rsp_own``
+     - 11,471
+     - 1,328
+     - 0
+     - +1,040.6
+   * - ``target_bulk``
+     - ``imd_target_bulk``
+     - 2,663
+     - 418
+     - 0
+     - +899.0
+   * - ``target_arb``
+     - ``imd_target_arb``
+     - 4,253
+     - 19
+     - 0
+     - -1,219.8
+   * - ``target_merge``
+     - ``imd_target_merge``
+     - 754
+     - 7
+     - 0
+     - +825.1
+   * - ``atomic``
+     - ``imd_atomic``
+     - 12,499
+     - 854
+     - 0
+     - 0.0
+   * - ``txbar``
+     - ``imd_txbar``
+     - 9,097
+     - 1,396
+     - 0
+     - +746.6
+   * - ``target_warp``
+     - ``imd_target_warp``
+     - 101,746
+     - 1,946
+     - 0
+     - not run
+   * - ``target_lrsp``
+     - ``imd_target_lrsp``
+     - 80,852
+     - 4,055
+     - 0
+     - +977.1
+
+Cells and flops are from ``make pnr-synth-UNIT`` and the slack from
+``make pnr-timing-UNIT``, which runs the timing step of ``make synth`` on
+the same 4-SM netlist. The arbiter misses the period on its own, from
+the atomic pipeline's stage inputs through the choice of the operation
+to its deficit counters.
+
+Two parts are still past 60,000 cells, so ``make pnr`` fails on them
+(``PNR_TOO_LARGE`` in ``syn/pnr.mk``). The warp head holds 14,608 cells
+of its own, its load decode 37,314 and each of its 32 bank picks 1,557.
+The local response slots are one module, and most of their cells select
+a word from any of the 32 banks for every lane of every slot. The logic
+in ``imd_target`` itself (bank port multiplexers, scrub queue and error
+report) belongs to no part and is not laid out.
+
+The banks are floorplanned on a 490 by 388 um die, and
+``syn/imd_target_banks_macros.tcl`` places the macros in two rows of
+eight pairs. The pins of a macro are on one long edge, so the two macros
+of a pair face each other across a 14 um channel that holds their
+drivers and hold buffers. Placed by the macro placer, the macros were
+packed with only their halos between them, and detailed placement could
+not find room for 184 of the hold buffers.
+
 Known limitations
 =================
 
