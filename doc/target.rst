@@ -953,17 +953,22 @@ of a part, a wrapper under ``syn/`` instantiates it exactly as
 
 Cells and flops are from ``make pnr-synth-UNIT`` and the slack from
 ``make pnr-timing-UNIT``, which runs the timing step of ``make synth`` on
-the same 4-SM netlist. The arbiter misses the period on its own, from
-the atomic pipeline's stage inputs through the choice of the operation
-to its deficit counters.
+the same 4-SM netlist. Every part has exactly the flops of its instance
+in the whole target at 4 SMs (``make pnr-synth-target``, 320,443 cells),
+and its cells differ from that instance's by at most 10 %, because ABC
+maps the part again. The arbiter misses the period on its own, from the
+atomic pipeline's stage inputs through the choice of the operation to
+its deficit counters.
 
 Two parts are still past 60,000 cells, so ``make pnr`` fails on them
 (``PNR_TOO_LARGE`` in ``syn/pnr.mk``). The warp head holds 14,608 cells
 of its own, its load decode 37,314 and each of its 32 bank picks 1,557.
-The local response slots are one module, and most of their cells select
-a word from any of the 32 banks for every lane of every slot. The logic
+The local response slots are one module, and most of their cells are the
+crossbar that gives each of the 32 lanes a word from any of the 32
+banks. The logic
 in ``imd_target`` itself (bank port multiplexers, scrub queue and error
-report) belongs to no part and is not laid out.
+report, 10,788 cells in ``make pnr-synth-target``) belongs to no part and
+is not laid out.
 
 The banks are floorplanned on a 490 by 388 um die, and
 ``syn/imd_target_banks_macros.tcl`` places the macros in two rows of
