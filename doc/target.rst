@@ -976,7 +976,17 @@ eight pairs. The pins of a macro are on one long edge, so the two macros
 of a pair face each other across a 14 um channel that holds their
 drivers and hold buffers. Placed by the macro placer, the macros were
 packed with only their halos between them, and detailed placement could
-not find room for 184 of the hold buffers.
+not find room for 184 of the hold buffers after clock-tree synthesis.
+
+With the scripted placement, ``make pnr-target_banks`` gets through
+clock-tree synthesis and global routing without overflow. After global
+routing the worst setup slack at the slow corner is -944 ps (total
+-96,575 ps) and the worst hold slack +19.9 ps. The worst paths end at
+the macros' write data. They run from the write strobes through the
+choice of the lowest written bank for an error injection and its bit
+flip, a chain across all 32 banks that spans the die. Detailed routing
+had reached 11 GB at a tenth of its first pass and was stopped, so the
+banks have no routed result and no row in the layout table.
 
 Known limitations
 =================
