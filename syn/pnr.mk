@@ -9,7 +9,8 @@ PNR_TARGET_PARTS := target_banks target_ingress target_flit_ordered target_flit_
 
 # Units past about 60,000 cells, which need more memory than one build machine has. They fail
 # make pnr until they are split into parts that are laid out alone.
-PNR_TOO_LARGE := req_router rsp_router req_agent target_lrsp
+PNR_TOO_LARGE := req_router rsp_router req_agent target_warp target_lrsp
+PNR_CELLS_target_warp := 101,746
 PNR_CELLS_target_lrsp := 80,852
 
 # Run the flow with one job, as make synth does
