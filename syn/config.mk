@@ -27,12 +27,29 @@ UNIT_TOP_top := imd_top
 UNIT_PARAMS_req_router = Ports $(BUILD_PORTS) Channels 2 Multicast 1
 UNIT_PARAMS_mcast = Ports $(BUILD_PORTS)
 
+# Target parts for make pnr. The flit heads and the response slots default to the ordered
+# queue, and the wrappers under syn/ set the other queues and the ingress entry type.
+UNIT_TOP_target_ingress := imd_target_ingress_unit
+UNIT_TOP_target_flit_ordered := imd_target_flit
+UNIT_TOP_target_flit_bulk := imd_target_flit_bulk
+UNIT_TOP_target_flit_own := imd_target_flit_own
+UNIT_TOP_target_rsp_ordered := imd_target_rsp
+UNIT_TOP_target_rsp_own := imd_target_rsp_own
+UNIT_TOP_target_bulk := imd_target_bulk
+UNIT_TOP_target_warp := imd_target_warp
+UNIT_TOP_target_lrsp := imd_target_lrsp
+UNIT_TOP_target_arb := imd_target_arb
+UNIT_TOP_target_banks := imd_target_banks
+UNIT_TOP_target_merge := imd_target_merge
+UNIT_TOP_atomic := imd_atomic
+
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT_TOP_$(SYNTH_UNIT))
 export DESIGN_NICKNAME = imd
 export FLOW_VARIANT = $(SYNTH_UNIT)
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REPO_DIR)/rtl/imd.f)) \
-  $(SYN_DIR)/imd_rsp_router.sv
+  $(SYN_DIR)/imd_rsp_router.sv $(addprefix $(SYN_DIR)/,imd_target_ingress_unit.sv \
+  imd_target_flit_bulk.sv imd_target_flit_own.sv imd_target_rsp_own.sv)
 export VERILOG_DEFINES = -D IMD_ASAP7_MACROS $(BUILD_DEFINES)
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(SYNTH_UNIT))
 export SDC_FILE = $(SYN_DIR)/imd.sdc
@@ -74,12 +91,29 @@ UNIT_UTILIZATION_ctrl := 25
 UNIT_UTILIZATION_bulk := 13
 UNIT_UTILIZATION_txbar := 25
 UNIT_UTILIZATION_mcast := 7
+UNIT_UTILIZATION_target_ingress := 15
+UNIT_UTILIZATION_target_flit_ordered := 7
+UNIT_UTILIZATION_target_flit_bulk := 7
+UNIT_UTILIZATION_target_flit_own := 7
+UNIT_UTILIZATION_target_rsp_ordered := 30
+UNIT_UTILIZATION_target_rsp_own := 30
+UNIT_UTILIZATION_target_arb := 10
+UNIT_UTILIZATION_target_merge := 4
+UNIT_UTILIZATION_atomic := 25
+
+# The target banks hold 32 bank macros of 20 by 167 um and 4,250 port bits. The macro placer
+# packed them with only the halos between them, which left no rows beside the macro pins for the
+# hold buffers, so they are placed by a script in pairs around channels.
+UNIT_DIE_target_banks := 0 0 490 388
+UNIT_CORE_target_banks := 2.16 2.16 487.84 385.84
+UNIT_MACROS_target_banks := $(SYN_DIR)/imd_target_banks_macros.tcl
 ifneq ($(UNIT_DIE_$(SYNTH_UNIT)),)
 export DIE_AREA = $(UNIT_DIE_$(SYNTH_UNIT))
 export CORE_AREA = $(UNIT_CORE_$(SYNTH_UNIT))
 else
 export CORE_UTILIZATION = $(or $(UNIT_UTILIZATION_$(SYNTH_UNIT)),$(UNIT_UTILIZATION_default))
 endif
+export MACRO_PLACEMENT_TCL = $(UNIT_MACROS_$(SYNTH_UNIT))
 
 # Repair hold to 20 ps rather than 0, because routed parasitics took the last fraction of a
 # picosecond back on the reset removal check at the slow corner
