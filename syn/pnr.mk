@@ -1,7 +1,7 @@
 # Layout of the 4-SM, 64 KiB build
 
 PNR_WORK := $(BUILD)/pnr
-PNR_UNITS ?= cbar scope ctrl bulk txbar mcast $(PNR_TARGET_PARTS)
+PNR_UNITS ?= cbar scope ctrl bulk txbar mcast req_router rsp_router $(PNR_TARGET_PARTS)
 
 # The target is laid out as its kept submodules, the transaction barriers among them
 PNR_TARGET_PARTS := target_banks target_ingress target_flit_ordered target_flit_bulk \
@@ -9,7 +9,8 @@ PNR_TARGET_PARTS := target_banks target_ingress target_flit_ordered target_flit_
 
 # Units past about 60,000 cells, which need more memory than one build machine has. They fail
 # make pnr until they are split into parts that are laid out alone.
-PNR_TOO_LARGE := req_router rsp_router req_agent target_warp target_lrsp
+PNR_TOO_LARGE := req_agent target_warp target_lrsp
+PNR_CELLS_req_agent := 193,546
 PNR_CELLS_target_warp := 101,746
 PNR_CELLS_target_lrsp := 80,852
 

@@ -313,9 +313,9 @@ The units below were not laid out, and their cells come from the synthesis step 
 |---|---|---|---|
 | Bulk engine (`imd_bulk`) | 33,542 | 0 | Not laid out in this release. It has 4,975 port bits, so it is floorplanned at 13% utilization |
 | Target with the atomic unit and transaction barriers (`imd_target`) | not finished | | Synthesis at 4 SMs did not finish in this release |
-| Request router (`imd_router`, 4 ports, 2 channels, multicast) | 174,316 | 64 | Past 60,000 cells. Its only submodules are the four output buffers of about 4,600 cells each, and the input buffers, allocator, multicast stage and crossbar sit in the router's own module |
-| Response router (`imd_rsp_router`, 4 ports, 1 channel) | 77,993 | 56 | Past 60,000 cells. Each output buffer holds about 3,300 cells and the rest sits in the router's own module |
-| Request agent (`imd_req_agent`) | 210,322 | 11 | Past 60,000 cells. Its kept submodules are the coalescer (57,704 cells of its own), its address check (23,910) and gather stage (43,314), and the reassembler (64,615 of its own, past 60,000 even alone) with its context FIFO (2,816). The tracker and the rest of the agent hold 17,974 |
+| Request router (`imd_router`, 4 ports, 2 channels, multicast) | 30,276 | 96 | Not laid out in this release. Since its input buffers moved into RAM it is under 60,000 cells at 4 ports, and its 96 `fakeregfile_32x46` macros need a floorplan of their own |
+| Response router (`imd_rsp_router`, 4 ports, 1 channel) | 20,787 | 84 | Not laid out in this release, for the same reason, with 84 macros |
+| Request agent (`imd_req_agent`) | 193,546 | 11 | Past 60,000 cells. Its kept submodules are the coalescer with the lane images (66,082 cells of its own, past 60,000 alone), its address check (24,058) and gather stage (27,981), and the reassembler (54,665 of its own) with its context FIFO (2,811). The tracker and the rest of the agent hold 17,949. The lane images must be kept as a module of their own before the coalescer fits |
 
 ### Netlists started from X
 
