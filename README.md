@@ -181,7 +181,7 @@ The SDC sets the clock and gives every port other than the clock a maximum delay
 | Scope unit (`imd_scope`) | 16 | 7,890 | 975 | 0 | +874 ps | `local_write_done_i` to `u_count.count[83]` |
 | Transaction barriers (`imd_txbar`) | in the target | 9,236 | 1,395 | 0 | +738 ps | `done_i[101]` to `wait_start_o[54]` |
 | Bulk engine (`imd_bulk`) | 16 | 32,983 | 5,499 | 0 | +390 ps | `stream_copy_q[0]` to `read_o[1681]` |
-| Multicast stage (`imd_mcast`, 16 ports) | in the request router | 30,525 | 6,720 | 0 | +766 ps | `first_i[93]` to `load_o[13]` |
+| Multicast stage (`imd_mcast`, 16 ports, request flit as its flit type) | in the request router | 30,525 | 6,720 | 0 | +766 ps | `first_i[93]` to `load_o[13]` |
 | Cluster barrier (`imd_cbar`) | 1 | 2,222 | 112 | 0 | +1,147 ps | `node_cfg_i[616]` to `group_q[24]` |
 | Whole block, units times instances | | 9,360,675 | 861,378 | 42,675,200 | | |
 
@@ -294,7 +294,7 @@ After the flow's final report, `syn/pnr_corners.tcl` writes the routed net count
 | Cluster barrier (`imd_cbar`) | 143 | 0 | 254 of 254 | 0 | +1,207.4 | 0.0 | +44.8 | +1,362.9 | 0.0 | +41.2 | 405 | 7.3% | pass |
 | Scope unit (`imd_scope`) | 6,173 | 0 | 7,115 of 7,115 | 0 | +606.1 | 0.0 | +37.5 | +949.7 | 0.0 | +33.3 | 3,964 | 21.4% | pass |
 | Control (`imd_ctrl`) | 14,060 | 0 | 19,588 of 19,588 | 0 | +455.0 | 0.0 | +26.4 | +1,000.7 | 0.0 | +27.2 | 8,103 | 29.2% | pass |
-| Multicast stage (`imd_mcast`, 4 ports) | 5,304 | 0 | 9,998 of 9,998 | 0 | +458.9 | 0.0 | +60.4 | +917.4 | 0.0 | +38.5 | 13,137 | 9.5% | pass |
+| Multicast stage (`imd_mcast`, 4 ports, request flit as its flit type) | 5,304 | 0 | 9,998 of 9,998 | 0 | +458.9 | 0.0 | +60.4 | +917.4 | 0.0 | +38.5 | 13,137 | 9.5% | pass |
 | Transaction barriers (`imd_txbar`) | 9,097 | 0 | 9,247 of 9,247 | 0 | +458.2 | 0.0 | +39.4 | +777.0 | 0.0 | +37.3 | 5,012 | 25.7% | pass |
 
 Every row is from `make pnr` (one unit with `make pnr-UNIT`) with the present SDC. The cluster barrier, the scope unit and the transaction barriers were synthesized with the 1,875 ps period passed to ABC, and the control unit and the multicast stage before it was. Each of them maps to the same number of cells either way. Detailed routing takes most of the run time and the most memory. The times below are the sum of the flow's stage times on a shared machine.
@@ -391,4 +391,5 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 - Budgets across unit boundaries are only partly shown (`make budgets-block`, see "Budgets across unit boundaries"). Every path from one unit netlist straight into another meets 1.875 ns except three that are the target's own failure, but the crossings through the node glue fail by up to 6,085 ps on a glue netlist that `make gate-netlist` maps without buffering, and must be timed again with buffered glue. Nodes 1 to 3 of the stitched netlist were emptied for want of memory, and no 16-SM block has been stitched or timed.
 - `make pnr` has laid out the cluster barrier, the scope unit, the control unit and the multicast stage, and all four pass. The bulk engine and the transaction barriers have not been laid out (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone. The request agent's reassembler (64,615 cells) and the request router's own module (about 156,000) are past that size even alone. The target's synthesis at 4 SMs, started before its submodules were kept, did not finish. The cluster barrier and the scope unit were laid out before the port delays were referenced to a register's clock pin, and have not been laid out again.
 - `make xstart` starts every unit of the 4-SM build from X, and every control output of each is known from the first cycle after reset. `make xstart-top` has not run on the stitched netlist of the whole block (see "Netlist of the whole block"), and only an earlier stitched netlist with a 16-SM target has been started from X. The glue of the stitched netlist is mapped by a plain Yosys run outside the flow and is not timed.
+- The multicast stage is synthesized and laid out alone (`make synth-mcast`, `make pnr-mcast`) with its default flit type, the whole request flit, while the request router instantiates it with a 16-bit buffer row number as its flit. Its rows in the synthesis and layout tables therefore describe a larger stage than the design's, whose own instance is synthesized only inside the request router. A wrapper that sets the router's flit type, as `syn/imd_rsp_router.sv` does for the response router, is needed.
 - `make formal` proves the cluster barrier, the FIFO, the slot ring and the multicast stage in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The Murphi pipeline model does not hold the bulk head's barrier update register.
