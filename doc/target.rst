@@ -965,10 +965,9 @@ Two parts are still past 60,000 cells, so ``make pnr`` fails on them
 of its own, its load decode 37,314 and each of its 32 bank picks 1,557.
 The local response slots are one module, and most of their cells are the
 crossbar that gives each of the 32 lanes a word from any of the 32
-banks. The logic
-in ``imd_target`` itself (bank port multiplexers, scrub queue and error
-report, 10,788 cells in ``make pnr-synth-target``) belongs to no part and
-is not laid out.
+banks. The logic in ``imd_target`` itself (bank port multiplexers, scrub
+queue and error report, 10,788 cells in ``make pnr-synth-target``)
+belongs to no part and is not laid out.
 
 The banks are floorplanned on a 490 by 388 um die, and
 ``syn/imd_target_banks_macros.tcl`` places the macros in two rows of
