@@ -988,11 +988,12 @@ had reached 11 GB at a tenth of its first pass and was stopped, so the
 banks have no routed result and no row in the layout table.
 
 The arbiter was laid out next, because it has the least slack. After
-clock-tree synthesis it is 1,237 ps short at the slow corner
-(``make pnr-target_arb``), with the same path as before placement, and
-its layout had not finished routing when this was written. The other
-parts have not been laid out yet, so no part of the target has a row in
-the layout table.
+global routing it is 1,287 ps short at the slow corner (total
+-91,582 ps, hold +31.2 ps, ``make pnr-target_arb``), with its deficit
+counters at the end of the worst paths as before placement. Its detailed
+routing was stopped to leave memory to another layout on the same
+machine. The other parts have not been laid out yet, so no part of the
+target has a row in the layout table.
 
 Known limitations
 =================
