@@ -965,10 +965,9 @@ Two parts are still past 60,000 cells, so ``make pnr`` fails on them
 of its own, its load decode 37,314 and each of its 32 bank picks 1,557.
 The local response slots are one module, and most of their cells are the
 crossbar that gives each of the 32 lanes a word from any of the 32
-banks. The logic
-in ``imd_target`` itself (bank port multiplexers, scrub queue and error
-report, 10,788 cells in ``make pnr-synth-target``) belongs to no part and
-is not laid out.
+banks. The logic in ``imd_target`` itself (bank port multiplexers, scrub
+queue and error report, 10,788 cells in ``make pnr-synth-target``)
+belongs to no part and is not laid out.
 
 The banks are floorplanned on a 490 by 388 um die, and
 ``syn/imd_target_banks_macros.tcl`` places the macros in two rows of
@@ -987,6 +986,14 @@ choice of the lowest written bank for an error injection and its bit
 flip, a chain across all 32 banks that spans the die. Detailed routing
 had reached 11 GB at a tenth of its first pass and was stopped, so the
 banks have no routed result and no row in the layout table.
+
+The arbiter was laid out next, because it has the least slack. After
+global routing it is 1,287 ps short at the slow corner (total
+-91,582 ps, hold +31.2 ps, ``make pnr-target_arb``), with its deficit
+counters at the end of the worst paths as before placement. Its detailed
+routing was stopped to leave memory to another layout on the same
+machine. The other parts have not been laid out yet, so no part of the
+target has a row in the layout table.
 
 Known limitations
 =================
