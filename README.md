@@ -312,7 +312,7 @@ The units below were not laid out, and their cells come from the synthesis step 
 | Unit | Cells | Macros | Reason |
 |---|---|---|---|
 | Bulk engine (`imd_bulk`) | 33,542 | 0 | Not laid out in this release. It has 4,975 port bits, so it is floorplanned at 13% utilization |
-| Target with the atomic unit and transaction barriers (`imd_target`) | not finished | | Synthesis at 4 SMs did not finish in this release |
+| Target with the atomic unit and transaction barriers (`imd_target`) | 320,443 | 32 | Laid out as its parts, which the target document lists with their cells. The banks (13,476 cells, 32 macros) and the arbiter (4,253) got through global routing with -944 and -1,287 ps at the slow corner and their detailed routing was stopped for memory. The warp head (101,746) and the local response slots (80,852) are past 60,000 cells, and the target's own logic (10,788) belongs to no part |
 | Request router (`imd_router`, 4 ports, 2 channels, multicast) | 30,276 | 96 | Not laid out in this release. Since its input buffers moved into RAM it is under 60,000 cells at 4 ports, and its 96 `fakeregfile_32x46` macros need a floorplan of their own |
 | Response router (`imd_rsp_router`, 4 ports, 1 channel) | 20,787 | 84 | Not laid out in this release, for the same reason, with 84 macros |
 | Request agent (`imd_req_agent`) | 193,546 | 11 | Past 60,000 cells. Its kept submodules are the coalescer with the lane images (66,082 cells of its own, past 60,000 alone), its address check (24,058) and gather stage (27,981), and the reassembler (54,665 of its own) with its context FIFO (2,811). The tracker and the rest of the agent hold 17,949. The lane images must be kept as a module of their own before the coalescer fits |
@@ -389,7 +389,7 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 - The target misses 533 MHz by 2,823 ps before placement (`make synth`), and every path of the target with less than 190 ps of slack is still open. The worst path runs from the atomic pipeline's correct stage through the warp head's same-address hold, bank pick and merge offer, the arbiter's choice and grant chain, and the bank port multiplexer into a bank macro. A second design that registered the bank ports and the heads' grants reached -2,559 ps (`make synth-target`) but failed a 7-SM top-level test, so it was not kept. The target document gives both attempts.
 - The request router misses 1.875 ns by 459 ps before placement (`make synth`), on the path from a multicast stage's held outputs through the allocation into an output's room register. Registering the outputs' room took 268 ps off the router's worst path of the previous release, and the multicast path that remains must be split as the router document describes.
 - Budgets across unit boundaries are only partly shown (`make budgets-block`, see "Budgets across unit boundaries"). Every path from one unit netlist straight into another meets 1.875 ns except three that are the target's own failure, but the crossings through the node glue fail by up to 6,085 ps on a glue netlist that `make gate-netlist` maps without buffering, and must be timed again with buffered glue. Nodes 1 to 3 of the stitched netlist were emptied for want of memory, and no 16-SM block has been stitched or timed.
-- `make pnr` has laid out the cluster barrier, the scope unit, the control unit and the multicast stage, and all four pass. The bulk engine and the transaction barriers have not been laid out (see the layout section). The routers and the request agent are past 60,000 cells at 4 SMs, and they have not yet been split into parts that can be laid out alone. The request agent's reassembler (64,615 cells) and the request router's own module (about 156,000) are past that size even alone. The target's synthesis at 4 SMs, started before its submodules were kept, did not finish. The cluster barrier and the scope unit were laid out before the port delays were referenced to a register's clock pin, and have not been laid out again.
-- `make xstart` starts every unit of the 4-SM build from X, and every control output of each is known from the first cycle after reset. `make xstart-top` has not run on the stitched netlist of the whole block (see "Netlist of the whole block"), and only an earlier stitched netlist with a 16-SM target has been started from X. The glue of the stitched netlist is mapped by a plain Yosys run outside the flow and is not timed.
+- `make pnr` has laid out the cluster barrier, the scope unit, the control unit, the multicast stage and the transaction barriers, and all five pass. The bulk engine and both routers have not been laid out. The target is laid out as its parts, none of which has a routed result yet: the banks and the arbiter miss setup after global routing (-944 and -1,287 ps, `make pnr-target_banks`, `make pnr-target_arb`), the warp head (101,746 cells) and the local response slots (80,852) are past 60,000 cells, and the target's own logic (10,788 cells) belongs to no part. The request agent (193,546 cells at 4 SMs) has not been split, and its coalescer (66,082 cells of its own) is past 60,000 even alone.
+- `make xstart` starts every unit of the 4-SM build from X, and every control output of each is known from the first cycle after reset. `make xstart-top` has not run on the stitched netlist of the whole block (see "Netlist of the whole block"), and only an earlier stitched netlist with a 16-SM target has been started from X. The glue of the stitched netlist is mapped by a plain Yosys run outside the flow and is not timed. `make gate-test` has not run the top-level test on the whole stitched netlist, because its Verilator build needs about 10 GB that the shared machine did not have. With the request agent, bulk engine, scope unit and transaction barriers of every node, the control unit and the cluster barrier replaced by their netlists (983,635 cells), the `sizes` test passes (`make gate-test-units`).
 - The multicast stage is synthesized and laid out alone (`make synth-mcast`, `make pnr-mcast`) with its default flit type, the whole request flit, while the request router instantiates it with a 16-bit buffer row number as its flit. Its rows in the synthesis and layout tables therefore describe a larger stage than the design's, whose own instance is synthesized only inside the request router. A wrapper that sets the router's flit type, as `syn/imd_rsp_router.sv` does for the response router, is needed.
 - `make formal` proves the cluster barrier, the FIFO, the slot ring and the multicast stage in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The Murphi pipeline model does not hold the bulk head's barrier update register.
