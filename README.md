@@ -307,12 +307,22 @@ Every row is from `make pnr` (one unit with `make pnr-UNIT`) with the present SD
 | Multicast stage (`make pnr-mcast`) | 32 min | 20 min | 8.5 GB |
 | Transaction barriers (`make pnr-txbar`) | 48 min | 36 min | 5.6 GB |
 
-The units below were not laid out, and their cells come from the synthesis step of `make pnr`.
+The units below have no routed layout, and their cells come from the synthesis step of `make pnr`. The target is laid out as its parts (the target document gives their slack before placement), and the transaction barriers above are one of them.
 
 | Unit | Cells | Macros | Reason |
 |---|---|---|---|
 | Bulk engine (`imd_bulk`) | 33,542 | 0 | Not laid out in this release. It has 4,975 port bits, so it is floorplanned at 13% utilization |
-| Target with the atomic unit and transaction barriers (`imd_target`) | 320,443 | 32 | Laid out as its parts, which the target document lists with their cells. The banks (13,476 cells, 32 macros) and the arbiter (4,253) got through global routing with -944 and -1,287 ps at the slow corner and their detailed routing was stopped for memory. The warp head (101,746) and the local response slots (80,852) are past 60,000 cells, and the target's own logic (10,788) belongs to no part |
+| Target banks (`imd_target_banks`) | 13,476 | 32 | Placed, clock tree built and globally routed without overflow (`make pnr-target_banks`), −944 ps setup slack at WC after global routing. Detailed routing reached 11 GB a tenth into its first pass and was stopped |
+| Target arbiter (`imd_target_arb`) | 4,253 | 0 | Globally routed (`make pnr-target_arb`), −1,287 ps at WC. Detailed routing was stopped to free memory |
+| Target ingress queues (`imd_target_ingress`) | 48,926 | 0 | Not laid out in this release |
+| Target flit heads (`imd_target_flit`: ordered, bulk, own-rank) | 5,567, 5,858 and 5,567 | 0 | Not laid out in this release |
+| Target response slots (`imd_target_rsp`: ordered, own-rank) | 10,801 and 11,471 | 0 | Not laid out in this release |
+| Target bulk acknowledgments (`imd_target_bulk`) | 2,663 | 0 | Not laid out in this release |
+| Target response merge (`imd_target_merge`) | 754 | 0 | Not laid out in this release |
+| Atomic unit (`imd_atomic`) | 12,499 | 0 | Not laid out in this release |
+| Target warp head (`imd_target_warp`) | 101,746 | 0 | Past 60,000 cells. Its own logic holds 14,608, the load decode 37,314 and each of 32 bank picks 1,557 |
+| Target local response slots (`imd_target_lrsp`) | 80,852 | 0 | Past 60,000 cells, and one module |
+| Target's own logic (bank port multiplexers, scrub queue, error report) | 10,788 | 0 | Belongs to no part, so it is not laid out |
 | Request router (`imd_router`, 4 ports, 2 channels, multicast) | 30,276 | 96 | Not laid out in this release. Since its input buffers moved into RAM it is under 60,000 cells at 4 ports, and its 96 `fakeregfile_32x46` macros need a floorplan of their own |
 | Response router (`imd_rsp_router`, 4 ports, 1 channel) | 20,787 | 84 | Not laid out in this release, for the same reason, with 84 macros |
 | Request agent (`imd_req_agent`) | 193,546 | 11 | Past 60,000 cells. Its kept submodules are the coalescer with the lane images (66,082 cells of its own, past 60,000 alone), its address check (24,058) and gather stage (27,981), and the reassembler (54,665 of its own) with its context FIFO (2,811). The tracker and the rest of the agent hold 17,949. The lane images must be kept as a module of their own before the coalescer fits |
