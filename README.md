@@ -72,6 +72,11 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuz
 | `make coverage` | the 4-SM top-level tests on a build with line and functional coverage, reported on the RTL against 90% of lines and branches and the test plan's cover points, exclusions with their reasons in `dv/coverage/exclusions.txt` |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test on a copy of the RTL or proved equivalent by eqy |
 | `make model` | the two Murphi protocol models (outside CI; installs rumur) |
+| `make synth` | the flow's synthesis and timing of every unit of the default build on ASAP7 (outside CI, see below) |
+| `make pnr` | the layout of the 4-SM, 64 KiB build unit by unit (outside CI) |
+| `make xstart`, `make xstart-top` | each unit's 4-SM netlist, and the stitched netlist of the whole block, started from X in Icarus (outside CI) |
+| `make gate-netlist`, `make gate-test` | the stitched 4-SM netlist, and the top-level testbench run on it (outside CI) |
+| `make budgets` | the timing of the paths across unit boundaries (outside CI) |
 
 `make ci` runs the stages `test`, `mutants`, `coverage`, `lint`, `elab` and `formal` in one make, so every build, test and proof of every stage draws from the same `CI_JOBS` job slots and no core waits for a stage to end. The C++ compiles of the top-level builds and the mutant runs take their slots from make as well. The stages start in that order, which puts the 16-SM build first, because it and its tests are the longest chain. `CI_JOBS` is one per core, but no more than one per 3 GB of memory, because a 16-SM lint or elaboration takes about 3 GB and each C++ compile job of the 16-SM testbench about 1.5 GB. On a machine with 2 cores it is 2. Each stage prints its wall time and the CPU time (user and system) of everything it ran, each build its CPU time, and each top-level test and mutant row the CPU seconds of its run at the end of its `PASS` or `FAIL` line.
 
