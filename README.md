@@ -316,7 +316,7 @@ The units below have no routed layout, and their cells come from the synthesis s
 
 | Unit | Cells | Macros | Reason |
 |---|---|---|---|
-| Bulk engine (`imd_bulk`) | 33,542 | 0 | Not laid out in this release. It has 4,975 port bits, so it is floorplanned at 13% utilization |
+| Bulk engine (`imd_bulk`) | 33,542 | 0 | Not laid out in this release. It has 4,975 port bits, so it is floorplanned at 13% utilization, and on that die the detailed router of `make pnr-bulk` passed 19 GB in its second iteration and was stopped before it finished. After global routing its worst setup slack was +77 ps at WC |
 | Target banks (`imd_target_banks`) | 13,476 | 32 | Placed, clock tree built and globally routed without overflow (`make pnr-target_banks`), −944 ps setup slack at WC after global routing. Detailed routing reached 11 GB a tenth into its first pass and was stopped |
 | Target arbiter (`imd_target_arb`) | 4,253 | 0 | Globally routed (`make pnr-target_arb`), −1,287 ps at WC. Detailed routing was stopped to free memory |
 | Target ingress queues (`imd_target_ingress`) | 48,926 | 0 | Not laid out in this release |
@@ -378,7 +378,7 @@ The figures are from `make gate-netlist`, and the cells, flops and macros of a u
 
 Icarus takes about 9 KB for each cell instance, so the block would need more than 20 GB to compile. `make xstart-top` therefore first writes `build/gate/imd_top_gates.v`, in which `dv/gate/imd_inline.py` has replaced each standard cell with the gates and UDPs of its flow model. The timing section of each model is left out, the model's output buffer is dropped where it only repeats an internal net, and the UDPs that flag an unknown clock are tied to X, which is the only value they hold while the clock is known. The macros and the module hierarchy stay as they are. Run it alone on a shared machine, because the compile still takes about 10 GB.
 
-The four largest units pass their own start from X on the 4-SM netlists (`make xstart-UNIT`, see the table above). The whole block has been started from X once, on an earlier stitched netlist in which the target was the 16-SM netlist of `make synth-target`, whose ports are the same as at 4 SMs. The steps of `make xstart-top` were run by hand. All 24 control outputs (460 bits) were known in the first cycle after reset and stayed known for the 64 idle cycles, so no X from a flop or macro reached a checked output. That netlist held 2,448,078 cells. Icarus took 10.1 GB and 4 minutes to compile it and 4.0 GB and 2 minutes to run it. `make xstart-top` has not yet run on the netlist in the table, because the shared machine did not have 10 GB free before this release.
+The four largest units pass their own start from X on the 4-SM netlists (`make xstart-UNIT`, see the table above). `make xstart-top` passes on the stitched netlist in the table: all 24 control outputs (460 bits) are known in the first cycle after reset and stay known for the 64 idle cycles, so no X from a flop or macro reaches a checked output. The run took 6 minutes of wall time, compile included, and 9.7 GB at its peak.
 
 ### Top-level tests on netlists
 
@@ -404,7 +404,7 @@ Each line is a failing test, a missed target or a part not yet built. Failing te
 - The target misses 533 MHz by 2,823 ps before placement (`make synth`), and every path of the target with less than 190 ps of slack is still open. The worst path runs from the atomic pipeline's correct stage through the warp head's same-address hold, bank pick and merge offer, the arbiter's choice and grant chain, and the bank port multiplexer into a bank macro. A second design that registered the bank ports and the heads' grants reached -2,559 ps (`make synth-target`) but failed a 7-SM top-level test, so it was not kept. The target document gives both attempts.
 - The request router misses 1.875 ns by 459 ps before placement (`make synth`), on the path from a multicast stage's held outputs through the allocation into an output's room register. Registering the outputs' room took 268 ps off the router's worst path of the previous release, and the multicast path that remains must be split as the router document describes.
 - Budgets across unit boundaries are only partly shown (`make budgets-block`, see "Budgets across unit boundaries"). Every path from one unit netlist straight into another meets 1.875 ns except three that are the target's own failure, but the crossings through the node glue fail by up to 6,085 ps on a glue netlist that `make gate-netlist` maps without buffering, and must be timed again with buffered glue. Nodes 1 to 3 of the stitched netlist were emptied for want of memory, and no 16-SM block has been stitched or timed.
-- `make pnr` has laid out the cluster barrier, the scope unit, the control unit, the multicast stage and the transaction barriers, and all five pass. The bulk engine and both routers have not been laid out. The target is laid out as its parts, none of which has a routed result yet: the banks and the arbiter miss setup after global routing (-944 and -1,287 ps, `make pnr-target_banks`, `make pnr-target_arb`), the warp head (101,746 cells) and the local response slots (80,852) are past 60,000 cells, and the target's own logic (10,788 cells) belongs to no part. The request agent (193,546 cells at 4 SMs) has not been split, and its coalescer (66,082 cells of its own) is past 60,000 even alone.
-- `make xstart` starts every unit of the 4-SM build from X, and every control output of each is known from the first cycle after reset. `make xstart-top` has not run on the stitched netlist of the whole block (see "Netlist of the whole block"), and only an earlier stitched netlist with a 16-SM target has been started from X. The glue of the stitched netlist is mapped by a plain Yosys run outside the flow and is not timed. `make gate-test` has not run the top-level test on the whole stitched netlist, because its Verilator build needs about 10 GB that the shared machine did not have. With the request agent, bulk engine, scope unit and transaction barriers of every node, the control unit and the cluster barrier replaced by their netlists (983,635 cells), the `sizes` test passes (`make gate-test-units`).
+- `make pnr` has laid out the cluster barrier, the scope unit, the control unit, the multicast stage and the transaction barriers, and all five pass. The bulk engine's detailed routing passed 19 GB on its die at 13% utilization and was stopped (`make pnr-bulk`), and neither router has been laid out. The target is laid out as its parts, none of which has a routed result yet: the banks and the arbiter miss setup after global routing (-944 and -1,287 ps, `make pnr-target_banks`, `make pnr-target_arb`), the warp head (101,746 cells) and the local response slots (80,852) are past 60,000 cells, and the target's own logic (10,788 cells) belongs to no part. The request agent (193,546 cells at 4 SMs) has not been split, and its coalescer (66,082 cells of its own) is past 60,000 even alone.
+- `make xstart` starts every unit of the 4-SM build from X, and every control output of each is known from the first cycle after reset. `make xstart-top` passes on the stitched netlist of the whole block. The glue of the stitched netlist is mapped by a plain Yosys run outside the flow and is not timed. `make gate-test` has not run the top-level test on the whole stitched netlist, because its Verilator build needs about 10 GB that the shared machine did not have. With the request agent, bulk engine, scope unit and transaction barriers of every node, the control unit and the cluster barrier replaced by their netlists (983,635 cells), the `sizes` test passes (`make gate-test-units`).
 - The multicast stage is synthesized and laid out alone (`make synth-mcast`, `make pnr-mcast`) with its default flit type, the whole request flit, while the request router instantiates it with a 16-bit buffer row number as its flit. Its rows in the synthesis and layout tables therefore describe a larger stage than the design's, whose own instance is synthesized only inside the request router. A wrapper that sets the router's flit type, as `syn/imd_rsp_router.sv` does for the response router, is needed.
 - `make formal` proves the cluster barrier, the FIFO, the slot ring and the multicast stage in full, but the router (2 ports, depth 11 with one channel and 9 with two) and the scope unit (2 SMs, depth 10) are bounded checks, because neither PDR nor deeper checks finished in minutes. The Murphi pipeline model does not hold the bulk head's barrier update register.
