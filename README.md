@@ -392,9 +392,9 @@ Verilator does not take the UDPs and timing checks of the flow's ASAP7 cell mode
 | `make gate-test-req_agent` | request agent in each node | 4 x 193,546 | 570 s, 566 s, 1.44 GB | 2,418 s, 3,271 s, 1.96 GB | pass |
 | `make gate-test-units` | request agent, bulk engine, scope unit and transaction barriers in each node, control, cluster barrier | 983,635 | 828 s, 814 s, 1.76 GB | 900 s, 1,193 s, 1.20 GB | pass |
 
-Each build ran with 2 compile jobs on the shared machine, and the compile time includes about 500 CPU seconds for the testbench. The first two rows compiled their netlists at -O1, before the change to -O0. The request agent's rows were built while the module names kept slang's escaped paths, so its own block also held its nested blocks, which were verilated and compiled a second time on their own. `sizes` took 14 CPU seconds with the netlists of `make gate-test-units`. Most of the request agent's time is its own module, which holds the coalescer's lane images (17,949 cells, 12,288 of them flops) and is 95 MB of C++. Its netlist holds 11 RAM macros, so these runs are the first that use the macro models. With the inverter that drives `prdata_o[0]` in the control netlist changed to a buffer, `make gate-test-ctrl` fails at the first check of `LAUNCH_STATUS` (reads 0x100, expected 0x101). The multicast stage cannot be tested this way. Its netlist was synthesized with the default flit type (1,460 bits on `head_flit_i` and `stage_flit_o`), while the request router passes it 16-bit row numbers, and the width check stops the build.
+Each build ran with 2 compile jobs on the shared machine, and the compile time includes about 500 CPU seconds for the testbench. The first two rows compiled their netlists at -O1, before the change to -O0. The request agent's rows were built while the module names kept slang's escaped paths, so its own block also held its nested blocks, which were verilated and compiled a second time on their own. `sizes` took 14 CPU seconds with the netlists of `make gate-test-units`. Its netlist holds 11 RAM macros, so these runs are the first that use the macro models. With the inverter that drives `prdata_o[0]` in the control netlist changed to a buffer, `make gate-test-ctrl` fails at the first check of `LAUNCH_STATUS` (reads 0x100, expected 0x101). The multicast stage cannot be tested this way. Its netlist was synthesized with the default flit type (1,460 bits on `head_flit_i` and `stage_flit_o`), while the request router passes it 16-bit row numbers, and the width check stops the build.
 
-`make gate-test` has not yet run to the end. The netlist that `make gate-netlist` writes holds 2,303,022 cells, and the build splits it into 19 blocks (the top, the four nodes, the request agent and the target with their large submodules, the bulk engine and the routers). On that netlist the Verilator run held 5.0 GB at the testbench level, and each of the first five blocks took 77 to 119 s and allocated 3.5 GB more by Verilator's count. Every run so far was stopped by the machine's memory guard when other jobs left less than 2 GB free, the last one after 5 of the 19 blocks. The whole block should therefore build within about 10 GB, but its compile and its test have not been measured.
+`make gate-test` has not yet run to the end. The netlist that `make gate-netlist` writes holds 2,303,022 cells, and the build splits it into 19 blocks (the top, the four nodes, the request agent and the target with their large submodules, the bulk engine and the routers). On that netlist the Verilator run held 5.0 GB at the testbench level, and each of the first five blocks took 77 to 119 s and allocated 3.5 GB more by Verilator's count. Every run so far was stopped when other jobs on the shared build machine left less than 2 GB free, the last one after 5 of the 19 blocks. The whole block should therefore build within about 10 GB, but its compile and its test have not been measured.
 
 ## Known issues
 
