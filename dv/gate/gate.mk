@@ -4,8 +4,9 @@
 XSTART_UNITS ?= cbar scope ctrl txbar mcast bulk req_router rsp_router req_agent target
 XSTART_WORK = $(BUILD)/xstart
 XSTART_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-XSTART_CELL_GROUPS := AO INVBUF OA SEQ SIMPLE
-XSTART_CELL_FILES = $(foreach group,$(XSTART_CELL_GROUPS),\
+GATE_CELL_GROUPS := AO INVBUF OA SEQ SIMPLE
+GATE_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+XSTART_CELL_FILES = $(foreach group,$(GATE_CELL_GROUPS),\
   $(wildcard $(XSTART_CELLS)/asap7sc7p5t_$(group)_RVT_TT_*.v))
 XSTART_NETLIST = $(PNR_WORK)/results/asap7/imd/$*/1_2_yosys.v
 GATE_WORK = $(BUILD)/gate
@@ -32,7 +33,7 @@ define XSTART_RUN
 @[ -f $(2) ] || { echo "FAIL xstart-$(1): no netlist $(2)"; exit 1; }
 @[ -f dv/gate/imd_xstart_$(1)_tb.sv ] \
   || { echo "FAIL xstart-$(1): no testbench dv/gate/imd_xstart_$(1)_tb.sv"; exit 1; }
-@cells=""; for group in $(XSTART_CELL_GROUPS); do \
+@cells=""; for group in $(GATE_CELL_GROUPS); do \
   file=$$(ls $(XSTART_CELLS)/asap7sc7p5t_$${group}_RVT_TT_*.v 2> /dev/null); \
   [ $$(echo "$$file" | wc -w) -eq 1 ] \
     || { echo "FAIL xstart-$(1): no single $$group cell model in $(XSTART_CELLS)"; exit 1; }; \
@@ -65,7 +66,7 @@ xstart-top: $(GATE_WORK)/imd_top_gates.v
 	$(call XSTART_RUN,top,$<,7200)
 
 $(GATE_WORK)/imd_top_gates.v: $(GATE_NETLIST) dv/gate/imd_inline.py
-	@[ $(words $(XSTART_CELL_FILES)) -eq $(words $(XSTART_CELL_GROUPS)) ] \
+	@[ $(words $(XSTART_CELL_FILES)) -eq $(words $(GATE_CELL_GROUPS)) ] \
 	  || { echo "FAIL xstart-top: no single cell model per group in $(XSTART_CELLS)"; exit 1; }
 	@echo "xstart-top: expand the cells of $< into their models' gates"
 	@python3 dv/gate/imd_inline.py $< $@.part $(XSTART_CELL_FILES) && mv $@.part $@ \
@@ -87,7 +88,7 @@ $(GATE_NETLIST): $(GATE_UNIT_NETLISTS) $(GATE_RTL) dv/gate/imd_glue.tcl dv/gate/
 	  || { echo "FAIL gate-netlist: $$tool is not on PATH"; exit 1; }; done
 	@mkdir -p $(GATE_WORK)
 	@echo "gate-netlist: map the glue with Yosys, log in $(GATE_WORK)/glue.log"
-	@GATE_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM GATE_WORK=$(GATE_WORK) TMPDIR=/tmp \
+	@GATE_LIB_DIR=$(GATE_LIB_DIR) GATE_WORK=$(GATE_WORK) TMPDIR=/tmp \
 	  yosys -q -l $(GATE_WORK)/glue.log -c dv/gate/imd_glue.tcl > /dev/null 2>&1 \
 	  || { grep -m 5 "ERROR" $(GATE_WORK)/glue.log; echo "FAIL gate-netlist: glue synthesis"; exit 1; }
 	@python3 dv/gate/imd_stitch.py $(GATE_WORK)/glue.v $(GATE_WORK)/glue_units.v $@.part \

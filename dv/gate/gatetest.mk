@@ -10,8 +10,6 @@ GATE_TESTS ?= sizes
 GATE_TEST_TIMEOUT ?= 7200
 GATE_TEST_JOBS ?= 2
 GATE_TEST_BLOCK_CELLS ?= 20000
-GATE_TEST_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM
-GATE_TEST_LIB_GROUPS := AO INVBUF OA SEQ SIMPLE
 GATE_TEST_RTL_FILES := $(shell grep -v '^\s*$$' $(RTL_F))
 GATE_TEST_PACKAGES := $(filter %_pkg.sv,$(GATE_TEST_RTL_FILES))
 GATE_TEST_DEPS = dv/gate/imd_macros.v dv/gate/imd_gate_netlist.py $(TOP_TB_DEPS) $(TOP_RTL_DEPS)
@@ -87,10 +85,10 @@ define gate_build
 @command -v $(VERILATOR) > /dev/null || { echo "FAIL gate-test: $(VERILATOR) is not on PATH"; exit 1; }
 @[ -x /usr/bin/time ] || { echo "FAIL gate-test: no /usr/bin/time"; exit 1; }
 @[ -n "$(FLOW_HOME)" ] || { echo "FAIL gate-test: FLOW_HOME is not set"; exit 1; }
-@libs=""; for group in $(GATE_TEST_LIB_GROUPS); do \
-  file=$$(ls $(GATE_TEST_LIBS)/asap7sc7p5t_$${group}_RVT_TT_nldm_*.lib* 2> /dev/null); \
+@libs=""; for group in $(GATE_CELL_GROUPS); do \
+  file=$$(ls $(GATE_LIB_DIR)/asap7sc7p5t_$${group}_RVT_TT_nldm_*.lib* 2> /dev/null); \
   [ $$(echo "$$file" | wc -w) -eq 1 ] \
-    || { echo "FAIL gate-test: no single $$group Liberty file in $(GATE_TEST_LIBS)"; exit 1; }; \
+    || { echo "FAIL gate-test: no single $$group Liberty file in $(GATE_LIB_DIR)"; exit 1; }; \
   libs="$$libs $$file"; done; \
 for pair in $(join $(addsuffix =,$(2)),$(3)); do module=$${pair%%=*}; \
   python3 dv/gate/imd_gate_netlist.py --rtl rtl/$$module.sv --module $$module --netlist $${pair#*=} \
