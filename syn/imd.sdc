@@ -3,9 +3,11 @@
 # ASAP7 libraries are in picoseconds. The flow hands ABC the value of the first line that sets
 # clk_period, so the name must stay.
 set clk_period 1875.0
-set input_max [expr {0.2 * $clk_period}]
+# A unit drives its outputs within 20% of the period and may use its inputs from 30%, so a
+# crossing between two units leaves a tenth of the period for the wires and skew between them
+set input_max [expr {0.3 * $clk_period}]
 set input_min 40.0
-set output_max [expr {0.2 * $clk_period}]
+set output_max [expr {0.8 * $clk_period}]
 set output_min 0.0
 
 # Clock
