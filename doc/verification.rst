@@ -796,6 +796,116 @@ still counted in it (the fault that the litmus tests missed), a FIFO
 pointer that does not wrap at depth 3, a reused ring slot that is never
 reported, and a multicast block that never clears.
 
+Mutants
+=======
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one row per deliberate
+one-line fault: the file and line, the old text, the new text and the
+make call of the test that must catch it. ``scripts/mutants.py`` draws
+the lines with ``shuf`` over each unit's logic lines, half of them in
+control logic, and picks each fault from a fixed list of operators. When
+a unit lands, you draw its share with its own files and test, which only
+appends rows::
+
+    python3 scripts/mutants.py draw --unit scope --count 4 \
+      --test "test-top CLUSTER_SMS=4 SMEM_KIB=64 TOP_ONLY=fences" rtl/imd_scope.sv
+
+``make mutants`` applies every row to a copy of the RTL and runs its
+test. A row whose test is ``eqy`` is proved equivalent instead, with the
+settings in ``dv/mutants/<row>.eqy``. Rows that share a test build are
+compiled into one copy and picked at run time, and that copy must first
+pass all its rows' tests with no mutant picked. The tests of a row's
+``TOP_ONLY`` list then run one at a time in their order, and the first
+that fails kills the mutant, so each list starts with the cheapest test
+known to kill it. A test that fails, on the testbench's cycle limit as
+well, kills the mutant. A failed build, a wall-clock time-out or a proof
+that crashes gives no verdict and fails the row. The target and control
+testbenches stop at their first failure in these runs
+(``TB_ARGS=+stop_on_fail``), so a killed row does not run the rest of
+the testbench.
+
+When a row's line has moved, the run finds the old text in the same file
+and writes the new line number into the table, which you then commit.
+Where the text repeats in the file, the run takes the copy below the
+row's anchor, the nearest line above the drawn line that appears once in
+the file. ``python3 scripts/mutants.py anchor`` records the anchor of
+every row that is still at its line. A row leaves the table only when its
+text is gone or the mutated RTL does not build, and the run says so.
+
+A waived row carries its argument for equivalence in the table. M09 is
+waived because no proof of it finished on the whole coalescer. M19 takes
+the last barrier flip again in every cycle until the atomic pipeline
+completes another operation, so the target never reports idle, and
+``txbar_flip_park`` kills it by ending with the exit of the block that
+holds the barrier.
+
+Continuous integration
+======================
+
+``.ci/run`` installs the Debian packages the build uses, checks for
+Verilator, slang, Yosys and eqy, and runs the command on the README line
+that ends in ``# CI test command``, which is ``make ci``. It counts the
+``PASS`` and ``FAIL`` lines, and a ``FAIL`` of a test named in
+``dv/known_failures.txt`` is reported as a known issue without failing
+the run.
+
+``make ci`` runs the stages ``test``, ``mutants``, ``coverage``,
+``lint``, ``elab`` and ``formal`` in one make with ``-k``, so every build,
+test and proof of every stage draws from the same ``CI_JOBS`` job slots
+and no core waits for a stage to end. The C++ compiles of the top-level
+builds and the mutant runs take their slots from make as well. The
+stages start in that order, which puts the 16-SM build first, because it
+and its tests are the longest chain. ``CI_JOBS`` is one per core, but no
+more than one per 3 GB of memory, because a 16-SM lint or elaboration
+takes about 3 GB and each C++ compile job of the 16-SM testbench about
+1.5 GB. Each stage prints its wall time and the CPU time of everything it
+ran, and each top-level test and mutant row the CPU seconds of its run at
+the end of its ``PASS`` or ``FAIL`` line. Outside ``make ci`` the targets
+run one job at a time unless you give ``-j``, for example
+``make -j8 coverage``.
+
+The coverage build is the ``4sm_64k`` configuration with the same test
+list, so in ``make ci`` its results count as that configuration's tests
+and the test stage builds and runs the other four configurations only. A
+test that fails in the coverage build prints ``FAIL`` with its name and
+fails ``make coverage``. Plain ``make test`` still runs all five builds.
+
+The 16-SM design simulates at about 340 cycles per CPU second, so the
+``16sm_256k`` build runs only the tests that need sixteen SMs:
+``alltoall``, ``permutation``, ``share``, ``latency``, ``random``, the
+litmus shapes (``order_mp``, ``order_sb``, ``order_iriw``,
+``order_cbar``, ``order_txbar``), ``cbar_latency``, ``mcast16k`` and
+``copy_bandwidth``. The 2-, 4-, 7- and 8-SM builds run every test of
+the list. To run a few tests of one build, name them, for example
+``make test-top TOP_CONFIGS=4sm_64k TOP_ONLY=random,sizes``.
+
+Every Verilator C++ compile goes through ccache when it is installed,
+with the cache in ``build/ccache``, so a clean clone starts with an empty
+cache and ``make clean`` empties it. Make calls below the first, those in
+the mutant copies among them, use the first call's cache. Within one CI run
+the cache saves the Verilator runtime library (about 18 CPU seconds),
+which is compiled once for each set of compile flags instead of once per
+build.
+The generated files of the mutant copies do not hit, because the selector
+package of a copy changes every file that Verilator writes. You can
+switch the cache off with ``OBJCACHE=``.
+
+Verilator inlines the top-level test tasks at every call, and the root
+files that define nothing but their coroutines make up about 25 MB of the
+64 MB of C++ of a 4-SM build. The build finds those files in Verilator's
+output and compiles them at ``OPT_SLOW`` (-O0) with the constructors,
+while the RTL stays at -O1. Measured side by side, this cut the 4-SM build
+from 600 to 426 CPU seconds, and its 65 tests took 392 CPU seconds
+against 395 before. Keeping the tasks
+out of line with ``/*verilator no_inline_task*/`` is not possible in
+Verilator 5.052, which refuses it (IMPURE) for every task that reads a
+testbench signal.
+
+The request agent's lane images and the target's local response slots
+are written with a constant index. The slang frontend turns a write at a
+variable index inside a loop over lanes into a multiplexer across the
+whole store, which took elaboration past 25 CPU minutes per build.
+
 Known failures
 ==============
 

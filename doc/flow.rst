@@ -1,0 +1,1361 @@
+===================================
+Synthesis, layout and netlist tests
+===================================
+
+The block is taken through the stock OpenROAD flow on ASAP7 one unit at a
+time. The whole 16-SM block would be millions of cells, and the slang
+frontend emits one module per instance, so the node would be mapped
+sixteen times. Every unit is therefore synthesized and laid out as its
+own top level from one flow configuration (``syn/config.mk``) and one
+SDC (``syn/imd.sdc``), at one clock of 533 MHz (1,875 ps). The netlists
+of the 4-SM, 64 KiB build are then stitched with the logic of the node
+and the top level into one netlist of the block. That netlist is started
+from X, timed across the unit boundaries and run through the top-level
+testbench.
+
+None of these targets runs in CI. You need the OpenROAD flow scripts,
+named by the environment variable ``FLOW_HOME``. The timing of unit
+boundaries also needs OpenSTA (``sta``) on the path, the start from X
+needs Icarus Verilog 13, and the netlist tests need Verilator. A missing
+tool, netlist, library or report fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 30 30
+
+   * - Make target
+     - Build
+     - Writes
+     - Fails when
+   * - ``make synth``
+     - default (16 SMs, 256 KiB)
+     - ``build/syn``
+     - the flow fails, or a report or one of its sections is missing
+   * - ``make pnr``
+     - 4 SMs, 64 KiB
+     - ``build/pnr``
+     - a unit has an unrouted net, a DRC violation or negative slack, or
+       is too large to lay out whole
+   * - ``make budgets``
+     - 4 SMs, 64 KiB, or default with ``BUDGET_BUILD=default``
+     - ``build/budgets/<build>/<unit>.md``
+     - a netlist, a library or a section of the report is missing
+   * - ``make gate-netlist``
+     - 4 SMs, 64 KiB
+     - ``build/gate/imd_top.v``
+     - a unit netlist is missing or older than the RTL, or a port
+       differs between the glue and a unit netlist
+   * - ``make xstart``, ``make xstart-top``
+     - 4 SMs, 64 KiB
+     - ``build/xstart``
+     - a checked control output is X or Z after reset
+   * - ``make gate-test``
+     - 4 SMs, 64 KiB
+     - ``build/gate_test``
+     - the build fails or the test fails against the reference model
+
+Units
+=====
+
+A unit is named by the suffix of its make targets (for example
+``make synth-target`` and ``make pnr-scope``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 18 36
+
+   * - Unit
+     - Top module
+     - Instances at 16 SMs
+     - Notes
+   * - ``req_agent``
+     - ``imd_req_agent``
+     - 16
+     -
+   * - ``target``
+     - ``imd_target``
+     - 16
+     - contains the atomic unit and the transaction barriers
+   * - ``req_router``
+     - ``imd_router``
+     - 1
+     - one port per SM, 2 channels, multicast
+   * - ``rsp_router``
+     - ``imd_rsp_router``
+     - 1
+     - ``imd_router`` with one channel and the response flit
+   * - ``ctrl``
+     - ``imd_ctrl``
+     - 1
+     -
+   * - ``scope``
+     - ``imd_scope``
+     - 16
+     -
+   * - ``txbar``
+     - ``imd_txbar``
+     - in the target
+     -
+   * - ``bulk``
+     - ``imd_bulk``
+     - 16
+     -
+   * - ``mcast``
+     - ``imd_mcast``
+     - in the request router
+     - synthesized alone with its default flit type
+   * - ``cbar``
+     - ``imd_cbar``
+     - 1
+     -
+
+The request router takes its port count and channels as top-level
+parameters from the flow. The response router needs the wrapper
+``syn/imd_rsp_router.sv``, because a type parameter cannot be set from
+the flow, and the wrapper ties off the channel ports that one channel
+leaves unused. The multicast stage synthesized alone carries the whole
+request flit, while the request router instantiates it with a 16-bit
+buffer row number as its flit, so its own rows describe a larger stage
+than the one in the design.
+
+Clock and port constraints
+==========================
+
+The SDC sets one clock and gives every port other than the clock a
+maximum and a minimum delay, as fractions of the period:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Constraint
+     - Value
+     - Meaning for the unit
+   * - ``clk_period``
+     - 1,875 ps
+     - 533 MHz
+   * - Input delay, maximum
+     - 30% (562.5 ps)
+     - an input can be used from 562.5 ps after the edge, which leaves
+       1,312.5 ps to the capturing register, setup included
+   * - Input delay, minimum
+     - 40 ps
+     - hold at every input register
+   * - Output delay, maximum
+     - 80% (1,500 ps)
+     - every output must arrive within 375 ps (20%) of the edge
+   * - Output delay, minimum
+     - 0 ps
+     - hold at every output
+
+A unit drives its outputs by 20% of the period and may take its inputs
+from 30%, so a crossing between two units leaves a tenth of the period
+(187.5 ps) for the wires and the clock skew between them. An output that
+comes straight from a flop, through at most buffers and inverters,
+arrives one clock-to-output delay after the edge and meets this easily.
+An output that goes through logic must fit that logic in 375 ps.
+
+The flow hands ABC the value of the first line that sets
+``clk_period``, so the variable must keep that name.
+
+Every port delay is referenced to the clock pin of one of the unit's
+registers rather than to the clock edge. In the chip the register on the
+other side of a port is clocked from the same tree, so after clock-tree
+synthesis both ends of a port path see the tree's insertion delay, for
+setup and hold alike. A delay against the ideal edge failed hold at
+every input register by that insertion delay. Before the tree is built
+the pin sits on the edge, so timing before placement is the same either
+way.
+
+Recovery and removal checks are left out of every timing before
+placement, because the reset net stays unbuffered until placement. The
+figures before placement therefore cover data pins only.
+
+The synthesis, layout and budget figures in this document and in the
+README were measured with 375 ps (20%) of delay on every input and
+output, before the port delays above.
+
+Synthesis
+=========
+
+``make synth`` synthesizes every unit of the default build (16 SMs,
+256 KiB, 32 banks, 64 trackers, every feature) and times each netlist at
+the slow corner. You can run one unit with ``make synth-<unit>`` (for
+example ``make synth-target``), and ``SYNTH_UNITS`` sets the list. The
+flow's work folder is ``build/syn``, and each unit's logs are under
+``build/syn/logs/asap7/imd/<unit>``. The flow runs with one job, because
+its rule for the netlist names two files and a parallel make would start
+the Yosys step twice. The request agent and the target take about an
+hour each.
+
+Yosys reads the RTL with ``read_slang`` (``SYNTH_HDL_FRONTEND = slang``).
+``SYNTH_ARGS = -noabc`` leaves the mapping to the flow's own ABC pass.
+Modules above 20,000 NAND2 areas (``SYNTH_MINIMUM_KEEP_SIZE``) are kept
+and the rest are flattened into their parents, because slang gives every
+instance its own module and each kept module costs one ABC start-up of
+several CPU seconds. The target's submodules carry the
+``keep_hierarchy`` attribute and are kept whatever their size, because
+the target mapped as one flat module never finished in ABC.
+
+The define ``IMD_ASAP7_MACROS`` switches the RAM wrappers to the
+platform macros. Simulation and ``make elab`` use the wrappers'
+behavioural models, in which a read returns its word one cycle later and
+the output holds until the next read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Wrapper and use
+     - Macro
+   * - ``imd_sram_1rw``, one per bank
+     - one ``fakeram7_2048x39``
+   * - ``imd_sram_1r1w``, response slots and context queues
+     - ``fakeregfile_64x64`` columns (``fakeregfile_128x64`` at 128
+       trackers)
+   * - ``imd_sram_1r1w``, the two banks of each router output buffer
+     - ``fakeregfile_32x46`` columns
+
+``syn/timing.tcl`` times each netlist in OpenSTA without wire
+parasitics. It writes the worst setup slack and its path at the slow
+corner (WC) and the worst hold path at the fast corner (BC) to
+``synth_timing.txt``. ``syn/table.py`` then prints one row per unit from
+that report and the Yosys statistics (``synth_stat.txt``), and fails if a
+report or a section is missing. Cells exclude the RAM macros, and RAM
+bits count the macros' capacity. The sum over the block multiplies each
+unit by its instances. The transaction barriers and the multicast stage
+are already inside the target and the request router, so they are not
+added again. The glue in the node and the top level (credit counters,
+local arbiters, the local memory multiplexer, the exit unit and the reset
+synchronizer) is not in the sum.
+
+The README gives the cells and slack of each unit. The table below gives
+the rest of the same ``make synth`` rows. The target document breaks the
+target down by submodule, and the router document the routers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 14 40
+
+   * - Unit
+     - Flops
+     - RAM bits
+     - Worst setup path
+   * - Request agent (``imd_req_agent``)
+     - 23,252
+     - 45,056
+     - ``u_coalesce/work`` to ``posted_fail_status_o[0]``
+   * - Target with the atomic unit and transaction barriers (``imd_target``)
+     - 22,420
+     - 2,555,904
+     - ``u_atomic/correct_stage_o[16]`` to the bank 9 macro (``u_banks/g_bank[9].u_sram.g_row[0].g_column[0].u_macro``)
+   * - Request router (``imd_router``, 16 ports, 2 channels, multicast)
+     - 11,776
+     - 565,248
+     - ``g_mcast.u_mcast/holder_o[243]`` to ``g_output[13].u_output/room_o[0]``
+   * - Response router (``imd_router``, 16 ports, 1 channel)
+     - 6,256
+     - 494,592
+     - ``u_router/g_input[15].g_channel[0].u_fifo.read_ptr[2]`` to ``u_router/g_output[6].u_output/room_o``
+   * - Control (``imd_ctrl``)
+     - 8,898
+     - 0
+     - ``u_errlog.node_q[569]`` to ``u_errlog.node_ce_count_q[9]``
+   * - Scope unit (``imd_scope``)
+     - 975
+     - 0
+     - ``local_write_done_i`` to ``u_count.count[83]``
+   * - Transaction barriers (``imd_txbar``)
+     - 1,395
+     - 0
+     - ``done_i[101]`` to ``wait_start_o[54]``
+   * - Bulk engine (``imd_bulk``)
+     - 5,499
+     - 0
+     - ``stream_copy_q[0]`` to ``read_o[1681]``
+   * - Multicast stage (``imd_mcast``, 16 ports, request flit as its flit type)
+     - 6,720
+     - 0
+     - ``first_i[93]`` to ``load_o[13]``
+   * - Cluster barrier (``imd_cbar``)
+     - 112
+     - 0
+     - ``node_cfg_i[616]`` to ``group_q[24]``
+   * - Whole block, units times instances
+     - 861,378
+     - 42,675,200
+     -
+
+Layout
+======
+
+``make pnr`` takes the 4-SM, 64 KiB build (4 SMs, 64 KiB per SM, 32
+banks, 64 trackers, every feature) from synthesis to the final report at
+the slow (WC) and fast (BC) corners. It passes ``SYNTH_BUILD=4sm_64k`` to
+the flow, which selects the build's defines and gives the routers and the
+multicast stage 4 ports. Every unit has its own flow variant under
+``build/pnr``, and the rules are in ``syn/pnr.mk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Make target
+     - Runs
+   * - ``make pnr``
+     - every unit of ``PNR_UNITS`` and the table of results
+   * - ``make pnr-<unit>``
+     - one unit through the whole flow (for example ``make pnr-scope``)
+   * - ``make pnr-synth-<unit>``
+     - the synthesis step alone, whose netlist the netlist checks use
+   * - ``make pnr-timing-<unit>``
+     - the synthesis step and the timing before placement
+
+The target is laid out as its kept submodules, each as its own top level
+from the same configuration and SDC: ``target_banks``,
+``target_ingress``, ``target_flit_ordered``, ``target_flit_bulk``,
+``target_flit_own``, ``target_rsp_ordered``, ``target_rsp_own``,
+``target_bulk``, ``target_arb``, ``target_merge``, ``atomic``, and the
+transaction barriers (``txbar``). The wrappers under ``syn/`` set the
+queue and entry types of the parts that need them.
+
+A unit above about 60,000 cells needs more memory than a 24 GB build
+machine has. It must be laid out as its submodules,
+and ``make pnr`` fails on every unit listed in ``PNR_TOO_LARGE`` until it
+is split. These are the request agent, the target's warp head and the
+target's local response slots.
+
+Floorplan
+---------
+
+The floorplan is set per unit in ``syn/config.mk``. Units run at 40%
+utilization, and units with many ports for their logic run lower,
+because the pins need about one micron of die edge per nine ports. Every
+RAM macro has a 2 um halo. The 32 bank macros of ``target_banks`` (20 by
+167 um each, with 4,250 port bits on the part) are placed in pairs around
+channels by ``syn/imd_target_banks_macros.tcl`` on a fixed die of 490 by
+388 um. The flow's macro placer packed them with only the halos between
+them, which left no rows beside the macro pins for the hold buffers. The
+target document explains the bank macros.
+
+Hold is repaired to a 20 ps margin rather than 0, because the routed
+parasitics took the last fraction of a picosecond back on the reset
+removal check at the slow corner.
+
+Pass criteria
+-------------
+
+After the flow's final report, ``syn/pnr_corners.tcl`` writes the routed
+net count and the setup and hold slack at each corner. ``syn/pnr_table.py``
+prints one row per unit from that report, the detailed router's DRC
+count (``5_2_route.json``) and the final area (``6_report.json``). It
+fails if a report or a line is missing, and it marks a unit ``FAIL``
+unless every net is routed, the router reports no DRC violation and no
+setup or hold slack is negative at either corner.
+
+Layout results
+--------------
+
+The README gives the cells, the worst slack at each corner and the result
+of each unit. The table below gives the rest of the same ``make pnr``
+rows. TNS is the total negative setup slack in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 14 6 8 8 14 12
+
+   * - Unit
+     - Macros
+     - Nets routed
+     - DRC
+     - WC TNS
+     - BC TNS
+     - Core area (um²)
+     - Utilization
+   * - Cluster barrier (``imd_cbar``)
+     - 0
+     - 254 of 254
+     - 0
+     - 0.0
+     - 0.0
+     - 405
+     - 7.3%
+   * - Scope unit (``imd_scope``)
+     - 0
+     - 7,115 of 7,115
+     - 0
+     - 0.0
+     - 0.0
+     - 3,964
+     - 21.4%
+   * - Control (``imd_ctrl``)
+     - 0
+     - 19,588 of 19,588
+     - 0
+     - 0.0
+     - 0.0
+     - 8,103
+     - 29.2%
+   * - Multicast stage (``imd_mcast``, 4 ports, request flit as its flit type)
+     - 0
+     - 9,998 of 9,998
+     - 0
+     - 0.0
+     - 0.0
+     - 13,137
+     - 9.5%
+   * - Transaction barriers (``imd_txbar``)
+     - 0
+     - 9,247 of 9,247
+     - 0
+     - 0.0
+     - 0.0
+     - 5,012
+     - 25.7%
+
+Detailed routing takes most of the run time and the most memory. The
+times are the sums of the flow's stage times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Stage time
+     - Detailed routing
+     - Peak memory of detailed routing
+   * - Cluster barrier (``make pnr-cbar``)
+     - 8 min
+     - 2 min
+     - 2.0 GB
+   * - Scope unit (``make pnr-scope``)
+     - 44 min
+     - 33 min
+     - 5.1 GB
+   * - Control (``make pnr-ctrl``)
+     - 80 min
+     - 47 min
+     - 7.6 GB
+   * - Multicast stage (``make pnr-mcast``)
+     - 32 min
+     - 20 min
+     - 8.5 GB
+   * - Transaction barriers (``make pnr-txbar``)
+     - 48 min
+     - 36 min
+     - 5.6 GB
+
+The units below have no routed layout. Their cells come from the
+synthesis step of ``make pnr``, and the target document gives the slack
+of the target's parts before placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 8 50
+
+   * - Unit
+     - Cells
+     - Macros
+     - Reason
+   * - Bulk engine (``imd_bulk``)
+     - 33,542
+     - 0
+     - It has 4,975 port bits, so it is floorplanned at 13% utilization. On that die the detailed router of ``make pnr-bulk`` passed 19 GB in its second iteration without finishing. After global routing its worst setup slack is +77 ps at WC
+   * - Target banks (``imd_target_banks``)
+     - 13,476
+     - 32
+     - Placed, clock tree built and globally routed without overflow (``make pnr-target_banks``), −944 ps setup slack at WC after global routing. Detailed routing reached 11 GB a tenth into its first pass without finishing
+   * - Target arbiter (``imd_target_arb``)
+     - 4,253
+     - 0
+     - Globally routed (``make pnr-target_arb``), −1,287 ps at WC. Detailed routing has not finished
+   * - Target ingress queues (``imd_target_ingress``)
+     - 48,926
+     - 0
+     - Not laid out
+   * - Target flit heads (``imd_target_flit``: ordered, bulk, own-rank)
+     - 5,567, 5,858 and 5,567
+     - 0
+     - Not laid out
+   * - Target response slots (``imd_target_rsp``: ordered, own-rank)
+     - 10,801 and 11,471
+     - 0
+     - Not laid out
+   * - Target bulk acknowledgments (``imd_target_bulk``)
+     - 2,663
+     - 0
+     - Not laid out
+   * - Target response merge (``imd_target_merge``)
+     - 754
+     - 0
+     - Not laid out
+   * - Atomic unit (``imd_atomic``)
+     - 12,499
+     - 0
+     - Not laid out
+   * - Target warp head (``imd_target_warp``)
+     - 101,746
+     - 0
+     - Past 60,000 cells. Its own logic holds 14,608, the load decode 37,314 and each of 32 bank picks 1,557
+   * - Target local response slots (``imd_target_lrsp``)
+     - 80,852
+     - 0
+     - Past 60,000 cells, and one module
+   * - Target's own logic (bank port multiplexers, scrub queue, error report)
+     - 10,788
+     - 0
+     - Belongs to no part, so it is not laid out
+   * - Request router (``imd_router``, 4 ports, 2 channels, multicast)
+     - 30,276
+     - 96
+     - Not laid out. It is under 60,000 cells at 4 ports, and its 96 ``fakeregfile_32x46`` macros need a floorplan of their own
+   * - Response router (``imd_rsp_router``, 4 ports, 1 channel)
+     - 20,787
+     - 84
+     - Not laid out, for the same reason, with 84 macros
+   * - Request agent (``imd_req_agent``)
+     - 193,546
+     - 11
+     - Past 60,000 cells. Its kept submodules are the coalescer with the lane images (66,082 cells of its own, past 60,000 alone), its address check (24,058) and gather stage (27,981), and the reassembler (54,665 of its own) with its context FIFO (2,811). The tracker and the rest of the agent hold 17,949. The lane images must be kept as a module of their own before the coalescer fits
+
+Budgets across unit boundaries
+==============================
+
+Each unit is timed alone against the port delays of the SDC. Where
+every unit meets them, a path that crosses a unit boundary fits in one
+period with a tenth to spare, unless glue between the units adds delay of
+its own. ``make budgets`` lists the ports whose timing depends on logic,
+and times the crossings of the stitched block. It runs OpenSTA at the slow corner, with the ASAP7 and
+RAM macro libraries that the flow names for ``syn/config.mk``, the SDC of
+the units, an ideal clock and no wire parasitics. Recovery and removal
+checks are left out, as in the synthesis timing. The script is
+``syn/budgets.tcl`` and the rules are in ``syn/budgets.mk``.
+
+``make budgets`` runs every unit and then the block. ``make budgets
+BUDGET_BUILD=default`` runs the 16-SM unit netlists of ``make synth``
+alone, because no 16-SM block is stitched.
+
+Unit reports
+------------
+
+``make budgets-<unit>`` (for example ``make budgets-scope``) reads one
+unit's 4-SM netlist, the one that ``make pnr-synth-<unit>`` writes.
+``BUDGET_BUILD=default`` reads the 16-SM netlist of ``make synth-<unit>``
+instead, and ``BUDGET_NETLISTS`` names another results folder. The report
+is ``build/budgets/<build>/<unit>.md`` and has three sections:
+
+* Outputs not driven straight from a flop. Every output bit is traced
+  back through buffers and inverters, and each port whose bits end at
+  logic, an input port, a RAM macro or a constant is listed with its
+  worst arrival after the edge.
+* Inputs. Every input port gets its worst internal delay, from the port
+  to a register or macro pin with setup included.
+* Combinational paths. Every pair of ports joined by logic alone.
+
+An undriven output bit fails the unit.
+
+Block report
+------------
+
+``make budgets-block`` times the stitched 4-SM netlist that
+``make gate-netlist`` writes (``build/gate/imd_top.v``, or
+``BUDGET_BLOCK_NETLIST``) with the same SDC on the block's ports. The
+units are found by their instance paths (``BUDGET_BLOCK_UNITS``), the
+transaction barriers inside each target among them, and every other
+cell is glue of the node or of the top level. For each unit input the
+script looks at what drives it, and for each unit output at what it
+drives. It then asks OpenSTA for the worst paths through those
+hierarchical pins: from another unit, from glue registers or block
+inputs through glue, and out of a unit into glue registers, block
+outputs or the parent unit's own logic. A path into a unit is counted
+only where it ends in that unit, so a path through several units is
+counted at its last crossing. Failing paths are listed by register, with
+bit indices left out. The worst path from a unit's registers to its own
+registers is reported apart, so that the target's own failures do not
+hide the crossings.
+
+``BUDGET_BLOCK_STUBS`` is a regular expression on module names, and
+every module it matches keeps only its ports. With nodes 1 to 3 emptied
+(``make budgets-block BUDGET_BLOCK_STUBS='^imd_node\$$imd_top\.g_node\[[123]\]'``)
+the run takes about 6 minutes and 2.8 GB. Node 0 holds the same unit
+netlists as the other three, so every pair of units still meets, but the
+loads of the emptied nodes on nets that reach every node are missing.
+
+Budget results
+--------------
+
+An output's arrival does not depend on the output delay, but an arrival
+that starts at an input includes the 375 ps input delay of the
+measurement.
+
+The outputs below are not driven straight from a flop in the 4-SM
+netlists (``make budgets-<unit>``). Bits counts the bits that go through
+logic or come from an input, out of the port's width, and the arrival is
+the worst of those bits after the clock edge. Constant bits are left
+out. The cluster barrier has no such output, and every output of the
+control unit that goes through logic arrives within 201 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 12 12 28
+
+   * - Unit
+     - Output
+     - Bits
+     - Worst arrival (ps)
+     - Worst startpoint
+   * - Request agent
+     - ``posted_fail_status_o``
+     - 3 of 3
+     - 1,067
+     - ``u_coalesce/work``
+   * -
+     - ``tracker_start_o``
+     - 64 of 128
+     - 1,090
+     - ``u_coalesce/work``
+   * -
+     - ``posted_fail_o``
+     - 1 of 1
+     - 962
+     - ``u_coalesce/work``
+   * -
+     - ``side_done_ready_o``
+     - 1 of 1
+     - 737
+     - ``wrsp_ready_i``
+   * -
+     - ``net_valid_o``, ``own_valid_o``
+     - 1 of 1 each
+     - 567
+     - ``hold_dest_i``
+   * -
+     - ``write_acked_o``
+     - 1 of 1
+     - 509
+     - ``u_tracker.rsp_q_tag``
+   * -
+     - ``idle_o``
+     - 1 of 1
+     - 489
+     - ``u_reassemble/u_ctx_fifo/stored``
+   * -
+     - ``issue_ready_o``
+     - 1 of 1
+     - 485
+     - ``issue_beat_i``
+   * -
+     - ``net_flit_o``, ``own_flit_o``
+     - 365 of 365 each
+     - 453
+     - ``u_inject.read_ptr``
+   * -
+     - ``own_hold_o``
+     - 1 of 1
+     - 231
+     - ``u_coalesce/u_gather/flit_valid_o``
+   * - Target
+     - ``wait_start_o``
+     - 64 of 64
+     - 692
+     - ``u_atomic/write_poisoned``
+   * -
+     - ``rsp_flit_o``
+     - 288 of 288
+     - 668
+     - ``u_slots/u_ring.drain_slot_o`` of a response queue
+   * -
+     - ``wait_ready_o``
+     - 1 of 1
+     - 587
+     - ``lmem_req_valid_i``
+   * -
+     - ``idle_o``, ``own_ready_o``, ``lmem_req_ready_o``
+     - 1 of 1 each
+     - 576
+     - ``u_banks/init_done_o``
+   * -
+     - ``rsp_valid_o``
+     - 1 of 1
+     - 450
+     - ``u_slots/u_ring.drain_slot_o`` of a response queue
+   * -
+     - ``lmem_rsp_o``, ``lmem_rsp_valid_o``
+     - all
+     - 391
+     - ``u_lrsp/u_ring.drain_slot_o``
+   * -
+     - ``local_write_done_o``
+     - 1 of 1
+     - 346
+     - ``u_lrsp/u_ring.waiting_o``
+   * - Bulk engine
+     - ``read_o``
+     - 544 of 1,697
+     - 962
+     - ``stream_copy_q``
+   * -
+     - ``count_valid_o``
+     - 1 of 1
+     - 833
+     - ``check_q``
+   * -
+     - ``count_mask_o``
+     - 16 of 16
+     - 730
+     - ``node_cfg_i``
+   * -
+     - ``net_flit_o``
+     - 350 of 365
+     - 686
+     - ``u_send.u_desc.read_ptr``
+   * -
+     - ``copy_start_o``
+     - 8 of 8
+     - 598
+     - ``state_q``
+   * -
+     - ``cmd_ready_o``
+     - 1 of 1
+     - 437
+     - ``state_q``
+   * -
+     - ``busy_dest_o``
+     - 16 of 16
+     - 365
+     - ``state_q``
+   * -
+     - ``idle_o``, ``copy_busy_o``, ``net_valid_o``, ``read_valid_o``
+     - all
+     - 276
+     - ``state_q``
+   * - Transaction barriers
+     - ``wait_start_o``
+     - 64 of 64
+     - 753
+     - ``done_i``
+   * -
+     - ``retire_o``
+     - 1 of 1
+     - 405
+     - ``op_grant_i``
+   * -
+     - ``op_o``
+     - 4 of 177
+     - 396
+     - ``node_id_i``
+   * -
+     - ``idle_o``
+     - 1 of 1
+     - 393
+     - ``ready``
+   * -
+     - ``op_valid_o``
+     - 1 of 1
+     - 158
+     - ``head_status``
+   * - Scope unit
+     - ``wait_start_o``
+     - 64 of 64
+     - 542
+     - ``cbar_release_i``
+   * -
+     - ``idle_o``, ``fence_start_o``, ``fence_busy_o``
+     - 1 of 1 each
+     - 423
+     - ``rel_waiting``
+   * -
+     - ``posted_status_o``
+     - 3 of 3
+     - 180
+     - ``exit_shown``
+   * - Multicast stage
+     - ``load_o``
+     - 4 of 4
+     - 603
+     - ``stage_offered_i``
+   * -
+     - ``fork_o``
+     - 4 of 4
+     - 505
+     - ``first_i``
+   * -
+     - ``stage_request_o``
+     - 16 of 16
+     - 436
+     - ``room_i``
+   * -
+     - ``reserved_o``
+     - 4 of 4
+     - 165
+     - ``holder_o``
+   * - Request router
+     - ``out_flit_o``
+     - all
+     - 281
+     - ``out_bank_q`` of an output buffer
+   * - Response router
+     - ``out_flit_o``
+     - all
+     - 309
+     - ``out_bank_q`` of an output buffer
+   * - Control
+     - ``ecc_inject_o``, ``remote_share_o``, ``irq_o``
+     - 9 of 14
+     - 201
+     - ``g_inject.inject_sm_q``
+
+Logic alone joins these ports (``make budgets-<unit>``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 65 15
+
+   * - Unit
+     - Ports
+     - Worst delay
+   * - Request agent
+     - ``issue_beat_i`` and ``enable_i`` to ``issue_ready_o``,
+       ``hold_dest_i`` to ``net_valid_o`` and ``own_valid_o``,
+       ``wrsp_ready_i`` and ``side_done_valid_i`` to ``side_done_ready_o``
+     - 362 ps
+   * - Bulk engine
+     - ``node_cfg_i`` to ``count_valid_o``, ``count_mask_o`` and
+       ``net_flit_o``, ``node_id_i`` to ``net_flit_o``
+     - 371 ps
+   * - Transaction barriers
+     - ``done_i`` and ``done_valid_i`` to ``wait_start_o``,
+       ``op_grant_i`` to ``retire_o``, ``node_id_i`` to ``op_o``
+     - 378 ps
+   * - Target
+     - ``lmem_req_valid_i`` and ``wait_valid_i`` to ``own_ready_o``,
+       ``lmem_req_valid_i`` to ``wait_ready_o``, ``node_id_i`` to
+       ``rsp_flit_o``
+     - 212 ps
+   * - Scope unit
+     - ``cbar_release_i`` to ``wait_start_o``
+     - 167 ps
+   * - Multicast stage
+     - ``first_i``, ``second_i``, ``head_valid_i``, ``head_multi_i`` and
+       ``stage_offered_i`` to ``load_o`` and ``fork_o``, ``room_i`` to
+       ``stage_request_o``
+     - 228 ps
+
+The routers, the control unit and the cluster barrier have none. The
+target's ``node_cfg_i``, ``rsp_ready_i`` and ``remote_share_i`` miss the
+period alone (−1,888, −1,886 and −1,004 ps into the bank macros' write
+data), which is the target's own failure and not a budget question.
+Among the inputs that pass alone, the longest internal delays are the
+bulk engine's ``hold_dest_i`` (981 ps), the request agent's
+``wrsp_ready_i`` (801 ps) and ``node_cfg_i`` (791 ps), and the control
+unit's ``paddr_i`` (712 ps), which comes from a block port. The 16-SM
+netlists of the request agent, both routers, the scope unit and the
+control unit (``make budgets BUDGET_BUILD=default``) list the same
+ports, with arrivals within 100 ps of the 4-SM ones.
+
+The block was timed with nodes 1 to 3 emptied (``make budgets-block``),
+and the full lists are in ``build/budgets/4sm_64k/block.md``. Every path
+that runs from one unit netlist straight into another, with no glue
+between, meets 1,875 ps, except three that are the target's own failure.
+The table gives the worst path that ends in the second unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 12 48
+
+   * - From
+     - Into
+     - Worst slack (ps)
+     - Worst path
+   * - Target
+     - Transaction barriers
+     - −2,312
+     - ``u_atomic/correct_stage_o`` to ``u_txbar/head_status``
+   * - Transaction barriers
+     - Target
+     - −2,061
+     - ``u_atomic/correct_stage_o`` through the barriers to ``u_slots/u_ring.busy_o`` of a response queue
+   * - Control
+     - Target
+     - −1,689
+     - ``node_cfg_o`` to the write data of a bank macro
+   * - Bulk engine
+     - Scope unit
+     - +474
+     - ``check_q`` to ``u_count.count``
+   * - Request agent
+     - Control
+     - +479
+     - ``u_coalesce/work`` to ``u_watchdog/expire_q``
+   * - Request agent
+     - Scope unit
+     - +715
+     - ``u_coalesce/work`` to ``posted_status``
+   * - Target
+     - Request agent
+     - +854
+     - ``u_banks/init_done_o`` to ``in_flight``
+   * - Control
+     - Request agent
+     - +915
+     - ``node_cfg_o`` to ``u_coalesce/buf_fail_offset``
+   * - Bulk engine
+     - Control
+     - +982
+     - ``state_q`` to ``u_watchdog/expire_q``
+   * - Target
+     - Scope unit
+     - +1,012
+     - ``u_lrsp/u_ring.waiting_o`` to ``u_count.count``
+   * - Request agent
+     - Target
+     - +1,081
+     - ``u_inject.read_ptr`` to ``u_ingress/u_local_queue.storage``
+   * - Response router
+     - Request agent, bulk engine
+     - +1,101, +1,117
+     - output buffer to ``in_flight``, ``status_q``
+   * - Target
+     - Response router, control
+     - +1,135, +1,145
+     - response queue to an input buffer macro, ``init_done_o`` to ``prdata_o``
+   * - Control
+     - Bulk engine, scope unit, cluster barrier
+     - +1,180, +1,263, +1,430
+     - ``node_cfg_o``
+   * - Scope unit
+     - Control, bulk engine, cluster barrier, request agent
+     - +1,232 or more
+     -
+   * - Cluster barrier
+     - Scope unit, control
+     - +1,316, +1,563
+     - ``release_o``, ``phase_o``
+   * - Target
+     - Bulk engine, request router
+     - +1,388, +1,573
+     -
+   * - Request router
+     - Target
+     - +1,421
+     - ``out_valid_o`` to an ingress queue
+   * - Request agent
+     - Bulk engine
+     - +1,687
+     - ``side_cmd_o`` to ``check_copy``
+
+The three failing pairs start or end in the target's failing logic. The
+paths between the target and its transaction barriers start at the
+atomic unit's correct stage, where the target's worst path starts, and
+the control unit's ``node_cfg_o`` reaches the bank macros through the
+target's ``node_cfg_i``, which fails by 1,888 ps with the target alone.
+They close with the target.
+
+Every other failing crossing runs through the node glue, and its slack is
+set by the glue netlist. ``make gate-netlist`` maps the glue without
+buffering or sizing, so a few glue cells drive hundreds of loads. The
+worst paths, down to −6,085 ps, run from the SM's local memory requests
+(``lmem_req_valid_i``) and the bulk engine's reads through the local
+memory multiplexer into the target's local queue, the scope unit's
+counters and the bulk engine's descriptor store. Paths from the
+``done_valid_o`` registers of the scope unit, bulk engine and transaction
+barriers through the done arbiter to the request agent, the scope unit
+and the barriers fail by 3,180 to 3,748 ps. Paths from the request agent
+through the send arbiter to the agent's and the bulk engine's ready
+inputs and the request router's input buffers fail by 1,411 to 1,815 ps.
+On the path from the exit logic's ``hold_dest`` into the agent
+(−1,710 ps), an AO21x1 of the node glue drives 370 loads. The agent's
+own share of that path is 192 ps from ``hold_dest_i`` to ``net_valid_o``
+and 457 ps from ``net_ready_i`` to its register
+(``make budgets-req_agent``), which leaves 1,226 ps for the exit
+register, the arbiter and the buffering of its grant. These crossings
+must be timed again on a netlist with buffered glue before they can be
+called met or failed.
+
+Inside one unit, the target's worst path is −2,993 ps, the request
+router's +221 ps, the response router's +594 ps, the control unit's
++870 ps and the cluster barrier's +1,560 ps. The worst paths of the
+other units leave through the node glue and come back.
+
+Stitched netlist
+================
+
+``make gate-netlist`` joins the unit netlists of the 4-SM, 64 KiB build
+into one gate-level netlist of ``imd_top``, written to
+``build/gate/imd_top.v``. The units are the netlists that
+``make pnr-synth-<unit>`` writes for the request agent, target, bulk
+engine, scope unit, both routers, control unit and cluster barrier.
+``make gate-netlist`` does not synthesize them itself. It fails if one
+of them is missing or older than the RTL, and you then run
+``make pnr-synth-<unit>`` for that unit.
+
+The logic outside the units is the top level's and the node's own logic:
+the credit counters, the round-robin arbiters, the local memory
+multiplexer, the exit unit and the reset synchronizer.
+``dv/gate/imd_glue.tcl`` maps it with a plain Yosys synthesis of
+``imd_top``, not with the flow. The RTL is read with ``read_slang`` at
+the build's defines, every unit instance becomes a black box that keeps
+its ports, and the rest is mapped to the ASAP7 RVT cells with the
+slow-corner Liberty files, the flow's dont-use list and its tie cells.
+Each node keeps a module of its own. The glue is not constrained or
+timed, and its synthesis takes about two minutes and 0.6 GB.
+
+``dv/gate/imd_stitch.py`` then checks every black box against its unit
+netlist and fails unless each port has the same name, direction and
+width in both. A port that the unit netlist lacks is accepted only when
+the glue ties it off or leaves it open, and that connection is dropped.
+This applies to the channel ports of the response router, which
+``syn/imd_rsp_router.sv`` ties off inside. Every module of a unit
+netlist is renamed with the unit as a prefix (for example
+``target__imd_target``), so that submodules of different units cannot
+clash, and each black box is pointed at its renamed unit top. The script
+prints the cells, flops and macros of each unit and of the glue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 10 16 16 14
+
+   * - Part
+     - Copies
+     - Cells
+     - Flops
+     - Macros
+   * - Request agent (``imd_req_agent``)
+     - 4
+     - 193,546
+     - 23,252
+     - 11
+   * - Target with the atomic unit and transaction barriers (``imd_target``)
+     - 4
+     - 320,411
+     - 22,419
+     - 32
+   * - Bulk engine (``imd_bulk``)
+     - 4
+     - 33,542
+     - 5,499
+     - 0
+   * - Scope unit (``imd_scope``)
+     - 4
+     - 6,173
+     - 807
+     - 0
+   * - Request router (``imd_router``, 4 ports, 2 channels, multicast)
+     - 1
+     - 30,276
+     - 1,928
+     - 96
+   * - Response router (``imd_rsp_router``, 4 ports, 1 channel)
+     - 1
+     - 20,787
+     - 1,076
+     - 84
+   * - Control (``imd_ctrl``)
+     - 1
+     - 14,060
+     - 2,504
+     - 0
+   * - Cluster barrier (``imd_cbar``)
+     - 1
+     - 143
+     - 16
+     - 0
+   * - Glue, 5,723 cells in each node and 176 at the top level
+     - 1
+     - 23,068
+     - 182
+     - 0
+   * - Whole block
+     -
+     - 2,303,022
+     - 213,614
+     - 352
+
+The cells, flops and macros of a unit are for one copy. Cells exclude
+the RAM macros, and flops are counted among the cells.
+
+Starting from X
+===============
+
+``make xstart`` starts the synthesized netlist of each unit from X in
+Icarus Verilog 13 and checks that it leaves reset with every control
+output known. ``make xstart-<unit>`` runs one unit (for example
+``make xstart-scope``), and ``XSTART_UNITS`` sets the list. The netlist
+is the 4-SM one of ``make pnr-synth-<unit>``, which runs first, so the
+flow synthesizes the unit again only if the RTL has changed. The cells
+are simulated with the ASAP7 RVT models of the flow (under
+``platforms/asap7/verilog/stdcell`` in ``FLOW_HOME``), and the RAM
+macros with the models in ``dv/gate/imd_macros.v``. The pin names,
+directions and widths of those models are those of the platform's
+Liberty files for the four macros.
+
+Every flop starts unknown. The unit's testbench in ``dv/gate`` holds
+reset for 5 cycles with every input idle (valids low, readies high, no
+cluster live), releases it between clock edges, and fails on the first
+X or Z bit of a control output in the first cycle after reset or in the
+64 idle cycles after it. Each testbench lists the outputs it checks:
+valids, readies, requests, starts, busy and idle flags, the APB ready,
+error and interrupt, and the cluster maps that the control unit drives
+to every node. Data that goes with a valid is not checked. An output
+whose width differs from the testbench's fails the unit, because Icarus
+would pad or cut it with only a warning.
+
+The results and the outputs checked are from ``make xstart``, and the
+cells and flops from ``make pnr-synth-<unit>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 14 14 14 10
+
+   * - Unit
+     - Cells
+     - Flops with reset
+     - Flops without reset
+     - Control outputs checked
+     - Result
+   * - Cluster barrier (``imd_cbar``)
+     - 143
+     - 16
+     - 0
+     - 3 (12 bits)
+     - pass
+   * - Scope unit (``imd_scope``)
+     - 6,173
+     - 807
+     - 0
+     - 12 (140 bits)
+     - pass
+   * - Control (``imd_ctrl``)
+     - 14,060
+     - 2,504
+     - 0
+     - 6 (372 bits)
+     - pass
+   * - Transaction barriers (``imd_txbar``)
+     - 9,097
+     - 147
+     - 1,249
+     - 7 (133 bits)
+     - pass
+   * - Multicast stage (``imd_mcast``, 4 ports)
+     - 5,304
+     - 60
+     - 1,476
+     - 7 (72 bits)
+     - pass
+   * - Bulk engine (``imd_bulk``)
+     - 33,542
+     - 238
+     - 5,261
+     - 10 (39 bits)
+     - pass
+   * - Request agent (``imd_req_agent``)
+     - 193,546
+     - 2,337
+     - 20,915
+     - 17 (286 bits)
+     - pass
+   * - Request router (``imd_router``, 4 ports, 2 channels, multicast)
+     - 30,276
+     - 648
+     - 1,280
+     - 2 (12 bits)
+     - pass
+   * - Response router (``imd_rsp_router``, 4 ports, 1 channel)
+     - 20,787
+     - 388
+     - 688
+     - 2 (8 bits)
+     - pass
+   * - Target with the atomic unit and transaction barriers (``imd_target``)
+     - 320,411
+     - 1,081
+     - 21,338
+     - 14 (141 bits)
+     - pass
+
+The flops without reset hold data and masks that are loaded together
+with a reset valid or busy flag (the parked waits of the transaction
+barriers, the stage flits and destination masks of the multicast stage,
+and the packet buffer, command check stage and copy descriptors of the
+bulk engine). None of them reached a checked output.
+
+The whole block
+---------------
+
+``make xstart-top`` starts the stitched netlist from X in the same way,
+with the testbench ``dv/gate/imd_xstart_top_tb.sv``. Every input is idle
+(no issue, local memory request or exit request, the response and local
+memory ports ready, no L1 acknowledge and the APB bus unselected). The
+testbench checks the block's control outputs: issue and local memory
+readies, warp response and local memory response valids, L1 drain and
+invalidate requests, exit acknowledges and exit status, and the APB
+ready, error and interrupt. It also checks the valids and credits on
+both sides of the links between the nodes and the two routers, the
+cluster maps, remote share and error injection that the control unit
+sends the nodes, and the arrivals and releases of the cluster barrier.
+These are read at the unit instances, whose port names the stitched
+netlist keeps.
+
+Icarus takes about 9 KB for each cell instance, so the block would need
+more than 20 GB to compile. ``make xstart-top`` therefore first writes
+``build/gate/imd_top_gates.v``, in which ``dv/gate/imd_inline.py`` has
+replaced each standard cell with the gates and UDPs of its flow model.
+The timing section of each model is left out, the model's output buffer
+is dropped where it only repeats an internal net, and the UDPs that flag
+an unknown clock are tied to X, which is the only value they hold while
+the clock is known. The macros and the module hierarchy stay as they
+are. The compile still takes about 10 GB, so you should run it alone on
+the build machine.
+
+``make xstart-top`` passes on the stitched netlist of the table above.
+All 24 control outputs (460 bits) are known in the first cycle after
+reset and stay known for the 64 idle cycles, so no X from a flop or
+macro reaches a checked output.
+
+Top-level tests on netlists
+===========================
+
+``make gate-test`` runs the top-level testbench (``dv/tb/imd_tb_top.sv``
+in Verilator) on the stitched netlist of the whole 4-SM, 64 KiB block
+(``build/gate/imd_top.v``, or the file that ``GATE_TEST_NETLIST``
+names), and the testbench checks the design against the reference model
+as it does on the RTL. Two lighter targets run the same test on the RTL
+with units replaced by their netlists from ``make pnr-synth-<unit>``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Make target
+     - Netlists
+   * - ``make gate-test``
+     - the whole stitched block
+   * - ``make gate-test-<unit>``
+     - one unit (for example ``make gate-test-req_agent``)
+   * - ``make gate-test-units``
+     - the units of ``GATE_TEST_UNITS``, by default the request agent,
+       bulk engine, scope unit, transaction barriers, control and cluster
+       barrier
+
+``GATE_TEST_RESULTS`` names a folder that already holds the unit
+netlists, and then the synthesis step is not run. The routers are left
+out of the default list, because both are the one RTL module
+``imd_router``. The target is left out and its transaction barriers are
+taken instead, so that a run need not wait for the target's synthesis.
+
+The test is ``sizes`` from ``dv/tests/cases/top_tests.txt``
+(``GATE_TESTS`` sets the list). Every SM stores and loads back every
+access size from 1 to 16 bytes, 240 instructions in all, first to its
+own rank and then to random ranks of its 4-SM cluster or spread over all
+of them. The test ends by reading every word of every SM's memory
+through the local port against the model, and it runs about 2,000
+cycles.
+
+Netlist build
+-------------
+
+Verilator does not take the UDPs and timing checks of the flow's ASAP7
+cell models. ``dv/gate/imd_gate_netlist.py`` therefore writes every cell
+instance as its function from the flow's RVT Liberty files, with one
+assignment per output and one process per flop or latch that includes
+its asynchronous clear and preset. It accepts only the NOT, AND and OR
+operators of Liberty. A cell without a function (the clock gates) is
+left as an instance with no model, so the build fails on it. The RAM
+macros use ``dv/gate/imd_macros.v``.
+
+The script gives every netlist module a plain name ending in ``_gate``,
+because Verilator finds a hierarchical block's instances by a plain name
+and slang's names hold instance paths. It places the netlist's top,
+which has no parameters, under a wrapper with the RTL module's own
+header. The wrapper connects every port by name, and the build fails on
+a port name that differs and, through ``-Werror-USERERROR``, on a width
+that differs. The netlist's top and every module of 20,000 cells or more
+(``GATE_TEST_BLOCK_CELLS``) are verilated as hierarchical blocks, one at
+a time, so each is verilated once however often it is instantiated. The
+netlists compile at -O0 with ``GATE_TEST_JOBS`` compile jobs (2 by
+default), because -O0 took two thirds of the time of -O1 on the request
+agent's address check, and a test of a few thousand cycles loses little
+to the slower model.
+
+Flops without reset start at 0, as every register does in the RTL tests,
+and the start from X is covered by ``make xstart``. With the scope unit
+as a netlist, its property checker (``dv/formal/imd_scope_bind.sv``) and
+the node's assertions are left out, because both read its internal
+counters. Every other RTL assertion stays on.
+
+Netlist test results
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 12 14 14 14
+
+   * - Make target
+     - Netlists
+     - Cells
+     - Verilator: wall, CPU, largest process
+     - C++ compile: wall, CPU, largest process
+     - ``sizes``
+   * - ``make gate-test-ctrl``
+     - control
+     - 14,060
+     - 67 s, 66 s, 0.89 GB
+     - 403 s, 588 s, 0.40 GB
+     - pass
+   * - ``make gate-test-req_agent``
+     - request agent in each node
+     - 4 x 193,546
+     - 570 s, 566 s, 1.44 GB
+     - 2,418 s, 3,271 s, 1.96 GB
+     - pass
+   * - ``make gate-test-units``
+     - request agent, bulk engine, scope unit and transaction barriers in each node, control, cluster barrier
+     - 983,635
+     - 828 s, 814 s, 1.76 GB
+     - 900 s, 1,193 s, 1.20 GB
+     - pass
+
+The compile time includes about 500 CPU seconds for the testbench. The
+first two rows compiled their netlists at -O1. The request agent's rows
+were built while the module names kept slang's escaped paths, so its own
+block also held its nested blocks, which were verilated and compiled a
+second time on their own. ``sizes`` took 14 CPU seconds with the
+netlists of ``make gate-test-units``. With the inverter that drives
+``prdata_o[0]`` in the control netlist changed to a buffer,
+``make gate-test-ctrl`` fails at the first check of ``LAUNCH_STATUS``
+(reads 0x100, expected 0x101).
+
+``make gate-test`` has not run to the end. The stitched netlist holds
+2,303,022 cells, and the build splits it into 19 blocks (the top, the
+four nodes, the request agent and the target with their large
+submodules, the bulk engine and the routers). On that netlist the
+Verilator run held 5.0 GB at the testbench level, and each of the first
+five blocks took 77 to 119 s and allocated 3.5 GB more by Verilator's
+count. The whole block should therefore build within about 10 GB, but
+its compile and its test have not been measured.
+
+The multicast stage cannot be tested this way. Its netlist was
+synthesized with the default flit type (1,460 bits on ``head_flit_i``
+and ``stage_flit_o``), while the request router passes it 16-bit row
+numbers, and the width check stops the build.
+
+Not run
+=======
+
+The following has not been run or checked:
+
+* the layout of the bulk engine, both routers, the request agent and
+  every part of the target (the README lists the reasons),
+* a stitched netlist of the 16-SM block, so no crossing of the default
+  build is timed, and 16-SM unit budgets of the target, bulk engine,
+  transaction barriers, multicast stage and cluster barrier,
+* nodes 1 to 3 of the stitched 4-SM netlist in ``make budgets-block``,
+* the crossings through the node glue on buffered glue,
+* the boundary of the multicast stage, which is flattened into the
+  request router's netlist and timed only as part of the router,
+* the wires between units after placement and hold across boundaries,
+  because the boundary timing uses an ideal clock and no wire
+  parasitics,
+* ``make gate-test`` on the whole stitched block, and a netlist test of
+  the multicast stage.
