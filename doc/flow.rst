@@ -518,16 +518,114 @@ of the target's parts before placement.
      - 11
      - Past 60,000 cells. Its kept submodules are the coalescer with the lane images (66,082 cells of its own, past 60,000 alone), its address check (24,058) and gather stage (27,981), and the reassembler (54,665 of its own) with its context FIFO (2,811). The tracker and the rest of the agent hold 17,949. The lane images must be kept as a module of their own before the coalescer fits
 
+Stitched netlist
+================
+
+``make gate-netlist`` joins the unit netlists of the 4-SM, 64 KiB build
+into one gate-level netlist of ``imd_top``, written to
+``build/gate/imd_top.v``. The units are the netlists that
+``make pnr-synth-<unit>`` writes for the request agent, target, bulk
+engine, scope unit, both routers, control unit and cluster barrier.
+``make gate-netlist`` does not synthesize them itself. It fails if one
+of them is missing or older than the RTL, and you then run
+``make pnr-synth-<unit>`` for that unit.
+
+The logic outside the units is the top level's and the node's own logic:
+the credit counters, the round-robin arbiters, the local memory
+multiplexer, the exit unit and the reset synchronizer.
+``dv/gate/imd_glue.tcl`` maps it with a plain Yosys synthesis of
+``imd_top``, not with the flow. The RTL is read with ``read_slang`` at
+the build's defines, every unit instance becomes a black box that keeps
+its ports, and the rest is mapped to the ASAP7 RVT cells with the
+slow-corner Liberty files, the flow's dont-use list and its tie cells.
+Each node keeps a module of its own. The glue is not constrained or
+timed, and its synthesis takes about two minutes and 0.6 GB.
+
+``dv/gate/imd_stitch.py`` then checks every black box against its unit
+netlist and fails unless each port has the same name, direction and
+width in both. A port that the unit netlist lacks is accepted only when
+the glue ties it off or leaves it open, and that connection is dropped.
+This applies to the channel ports of the response router, which
+``syn/imd_rsp_router.sv`` ties off inside. Every module of a unit
+netlist is renamed with the unit as a prefix (for example
+``target__imd_target``), so that submodules of different units cannot
+clash, and each black box is pointed at its renamed unit top. The script
+prints the cells, flops and macros of each unit and of the glue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 10 16 16 14
+
+   * - Part
+     - Copies
+     - Cells
+     - Flops
+     - Macros
+   * - Request agent (``imd_req_agent``)
+     - 4
+     - 193,546
+     - 23,252
+     - 11
+   * - Target with the atomic unit and transaction barriers (``imd_target``)
+     - 4
+     - 320,411
+     - 22,419
+     - 32
+   * - Bulk engine (``imd_bulk``)
+     - 4
+     - 33,542
+     - 5,499
+     - 0
+   * - Scope unit (``imd_scope``)
+     - 4
+     - 6,173
+     - 807
+     - 0
+   * - Request router (``imd_router``, 4 ports, 2 channels, multicast)
+     - 1
+     - 30,276
+     - 1,928
+     - 96
+   * - Response router (``imd_rsp_router``, 4 ports, 1 channel)
+     - 1
+     - 20,787
+     - 1,076
+     - 84
+   * - Control (``imd_ctrl``)
+     - 1
+     - 14,060
+     - 2,504
+     - 0
+   * - Cluster barrier (``imd_cbar``)
+     - 1
+     - 143
+     - 16
+     - 0
+   * - Glue, 5,723 cells in each node and 176 at the top level
+     - 1
+     - 23,068
+     - 182
+     - 0
+   * - Whole block
+     -
+     - 2,303,022
+     - 213,614
+     - 352
+
+The cells, flops and macros of a unit are for one copy. Cells exclude
+the RAM macros, and flops are counted among the cells.
+
 Budgets across unit boundaries
 ==============================
 
 Each unit is timed alone against the port delays of the SDC. Where
 every unit meets them, a path that crosses a unit boundary fits in one
-period with a tenth to spare, unless glue between the units adds delay of
-its own. ``make budgets`` lists the ports whose timing depends on logic,
-and times the crossings of the stitched block. It runs OpenSTA at the slow corner, with the ASAP7 and
-RAM macro libraries that the flow names for ``syn/config.mk``, the SDC of
-the units, an ideal clock and no wire parasitics. Recovery and removal
+period with a tenth to spare, unless glue between the units adds delay
+of its own. ``make budgets`` lists the ports whose timing depends on
+logic, and times the crossings of the stitched block. It runs OpenSTA at
+the slow corner, with the ASAP7 and RAM macro libraries that the flow
+names for ``syn/config.mk``, the SDC of the units, an ideal clock and no
+wire parasitics. Recovery and removal
 checks are left out, as in the synthesis timing. The script is
 ``syn/budgets.tcl`` and the rules are in ``syn/budgets.mk``.
 
@@ -977,103 +1075,6 @@ router's +221 ps, the response router's +594 ps, the control unit's
 +870 ps and the cluster barrier's +1,560 ps. The worst paths of the
 other units leave through the node glue and come back.
 
-Stitched netlist
-================
-
-``make gate-netlist`` joins the unit netlists of the 4-SM, 64 KiB build
-into one gate-level netlist of ``imd_top``, written to
-``build/gate/imd_top.v``. The units are the netlists that
-``make pnr-synth-<unit>`` writes for the request agent, target, bulk
-engine, scope unit, both routers, control unit and cluster barrier.
-``make gate-netlist`` does not synthesize them itself. It fails if one
-of them is missing or older than the RTL, and you then run
-``make pnr-synth-<unit>`` for that unit.
-
-The logic outside the units is the top level's and the node's own logic:
-the credit counters, the round-robin arbiters, the local memory
-multiplexer, the exit unit and the reset synchronizer.
-``dv/gate/imd_glue.tcl`` maps it with a plain Yosys synthesis of
-``imd_top``, not with the flow. The RTL is read with ``read_slang`` at
-the build's defines, every unit instance becomes a black box that keeps
-its ports, and the rest is mapped to the ASAP7 RVT cells with the
-slow-corner Liberty files, the flow's dont-use list and its tie cells.
-Each node keeps a module of its own. The glue is not constrained or
-timed, and its synthesis takes about two minutes and 0.6 GB.
-
-``dv/gate/imd_stitch.py`` then checks every black box against its unit
-netlist and fails unless each port has the same name, direction and
-width in both. A port that the unit netlist lacks is accepted only when
-the glue ties it off or leaves it open, and that connection is dropped.
-This applies to the channel ports of the response router, which
-``syn/imd_rsp_router.sv`` ties off inside. Every module of a unit
-netlist is renamed with the unit as a prefix (for example
-``target__imd_target``), so that submodules of different units cannot
-clash, and each black box is pointed at its renamed unit top. The script
-prints the cells, flops and macros of each unit and of the glue.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 44 10 16 16 14
-
-   * - Part
-     - Copies
-     - Cells
-     - Flops
-     - Macros
-   * - Request agent (``imd_req_agent``)
-     - 4
-     - 193,546
-     - 23,252
-     - 11
-   * - Target with the atomic unit and transaction barriers (``imd_target``)
-     - 4
-     - 320,411
-     - 22,419
-     - 32
-   * - Bulk engine (``imd_bulk``)
-     - 4
-     - 33,542
-     - 5,499
-     - 0
-   * - Scope unit (``imd_scope``)
-     - 4
-     - 6,173
-     - 807
-     - 0
-   * - Request router (``imd_router``, 4 ports, 2 channels, multicast)
-     - 1
-     - 30,276
-     - 1,928
-     - 96
-   * - Response router (``imd_rsp_router``, 4 ports, 1 channel)
-     - 1
-     - 20,787
-     - 1,076
-     - 84
-   * - Control (``imd_ctrl``)
-     - 1
-     - 14,060
-     - 2,504
-     - 0
-   * - Cluster barrier (``imd_cbar``)
-     - 1
-     - 143
-     - 16
-     - 0
-   * - Glue, 5,723 cells in each node and 176 at the top level
-     - 1
-     - 23,068
-     - 182
-     - 0
-   * - Whole block
-     -
-     - 2,303,022
-     - 213,614
-     - 352
-
-The cells, flops and macros of a unit are for one copy. Cells exclude
-the RAM macros, and flops are counted among the cells.
-
 Starting from X
 ===============
 
@@ -1208,7 +1209,7 @@ the clock is known. The macros and the module hierarchy stay as they
 are. The compile still takes about 10 GB, so you should run it alone on
 the build machine.
 
-``make xstart-top`` passes on the stitched netlist of the table above.
+``make xstart-top`` passes on the stitched netlist described under Stitched netlist.
 All 24 control outputs (460 bits) are known in the first cycle after
 reset and stay known for the 64 idle cycles, so no X from a flop or
 macro reaches a checked output.

@@ -849,6 +849,15 @@ that ends in ``# CI test command``, which is ``make ci``. It counts the
 ``dv/known_failures.txt`` is reported as a known issue without failing
 the run.
 
+``make lint`` runs Verilator and slang on the four shipped builds
+(``default``, ``4sm_64k``, ``8sm_nofeat`` and ``7sm_16b``, with the file
+lists ``rtl/build_<build>.f``). ``make elab`` reads the default and 4-SM
+builds in Yosys and checks the top level and the first node, because
+every node is the same module. ``make test`` runs the top-level matrix
+and the unit testbenches of the router, the target with the atomic
+pipeline, the arithmetic and SECDED units, the control unit and the
+cluster barrier.
+
 ``make ci`` runs the stages ``test``, ``mutants``, ``coverage``,
 ``lint``, ``elab`` and ``formal`` in one make with ``-k``, so every build,
 test and proof of every stage draws from the same ``CI_JOBS`` job slots

@@ -134,10 +134,10 @@ The synthesis and layout figures were measured with 375 ps of delay outside ever
 Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
 
 - `copy_bandwidth` fails at 16 banks (80% of the uncounted rate, and 79.1% in `txbar_bulk_rate` of `make test-target`), because a 128-byte packet writes each bank twice and leaves the barrier's banks no cycle for the update.
-- The target misses 533 MHz by 2,823 ps (`make synth`), and every path of it with less than 190 ps of slack is still open. The worst runs from the atomic pipeline's correct stage through the warp head and the arbiter's grants into a bank macro, as the target document describes.
+- The target misses 533 MHz by 2,823 ps (`make synth`), and every path of it with less than 190 ps of slack is still open. The worst runs from the atomic pipeline's correct stage through the warp head and the arbiter's grants into a bank macro, and the target document gives the attempts to close it.
 - The request router misses by 459 ps (`make synth`), from a multicast stage's held outputs through the allocation into an output's room register, which must be split as the router document describes.
 - Crossings through the node glue fail by up to 6,085 ps (`make budgets-block`), because `make gate-netlist` maps the glue without constraints, buffering or sizing.
-- The block timing empties nodes 1 to 3 to their ports, so their loads are missing, and it has an ideal clock, no wire parasitics and no hold check.
+- The block timing empties nodes 1 to 3 to their ports, so their loads are missing, it has an ideal clock, no wire parasitics and no hold check, and it times the multicast stage only inside the request router.
 - No 16-SM block is stitched, so no crossing of the default build is timed, and 16-SM unit budgets exist only for the request agent, routers, scope unit and control.
 - The bulk engine has no routed layout, because its detailed routing at 13% utilization needs more than 19 GB (`make pnr-bulk`).
 - Neither router is laid out, because their 96 and 84 RAM macros need a floorplan of their own.
