@@ -5,10 +5,13 @@ Two Murphi models check the protocol rules of the fabric at the smallest size
 where requests collide. The message model (``model/imd_msg.m``) follows
 requests, acknowledgments, releases, transaction barriers and block exit
 across three SMs. The pipeline model (``model/imd_atomic_pipe.m``) follows the
-atomic unit and the target's bank grants cycle by cycle on one 8-byte pair.
-Each model compares the design against a reference it keeps beside it, and
-each rule the design follows can be turned off by a constant at the top of the
-model to show the failure it prevents.
+target's bank path (offer, grant and bank stages) and the five-stage atomic
+unit cycle by cycle on one 8-byte pair and one more row of a bank. Each model
+compares the design against a reference it keeps beside it. Each rule of the
+message model can be turned off by a constant at the top of the model, and
+each rule of the pipeline model is broken in a copy that the run script makes
+with ``sed`` from the lines marked ``fault:``, to show the failure it
+prevents.
 
 Running the models
 ------------------
@@ -18,8 +21,9 @@ Run ``make model`` from the top of the repository. The target installs the
 ``-O2 -mcx16`` and runs it with a limit of 300 seconds. It first checks both
 models with every rule in force. Such a run passes when it explores every
 state with no error and reaches every cover point. It then checks each model
-once more for every rule, with that rule turned off, and such a run passes
-only when the model reports the failure that the rule prevents. The target
+once more for every rule, with that rule turned off or its fault applied, and
+such a run passes only when the model reports the failure that the rule
+prevents. The target
 prints the states, time and result of each run, ends with a count of passed
 and failed runs, and exits non-zero on any failure or on a run that did not
 finish.
@@ -107,68 +111,178 @@ well as one that fails at an exited target.
 Pipeline model
 --------------
 
-The model holds one target with two words that form an aligned 8-byte pair in
-two banks. Requests arrive at the head of a remote queue and a local queue,
-and single-bit errors found by plain loads fill a scrub register. Every cycle,
-the write-back stage takes its bank, and each other bank is granted to any
-requester that may have it. Any legal grant is explored, so every arbitration
-policy, the remote share included, is a subset of what the model checks.
+The model follows the target's bank path as the plan for 533 MHz builds it:
+three registered stages in front of the banks and a five-stage atomic
+pipeline, cycle by cycle. It holds one target with three words: an aligned
+8-byte pair in banks 0 and 1 (words 0 and 1) and a word in another row of
+bank 0 (word 2). Requests enter behind a remote (ordered) head and a local
+head, each with one entry behind it, so that a head that retires is followed
+in the next cycle. A counted bulk flit enters the bulk head, which hands its
+count to the bulk update register. A load that corrects a single-bit error
+fills the scrub queue through the read decode. Every stage works from the
+registers of the cycle before.
 
-=======  ===============================================================
-Stage    Work
-=======  ===============================================================
-S1       Bank read. An operation enters only with all its words granted
-         in the same cycle, and only when S2 moves on.
-S2       SECDED correction and the forwarding mux. The operation holds
-         here while the result it needs is an FP add not yet rounded.
-S3       Execute. The FP add does its add and normalize here.
-S4       ECC encode, rounding of the FP add and bank write-back, with
-         priority at its bank. Barrier waits park and flips wake here.
-=======  ===============================================================
+=========  ===============================================================
+Stage      Work
+=========  ===============================================================
+Offer      Each head registers what it asks for in the next cycle from its
+           own registers: its plain words after the same-address hold and
+           the pair rule, or its one operation with its words and its wait
+           mask. The operation sources are the remote head, the local head,
+           the scrub queue and the bulk update register.
+Grant      The arbiter reads only the offer registers, the round-and-encode
+           register P4 and its own register of the operation source it
+           granted in the cycle before. Grants load the bank port registers
+           and clear the granted words in their heads in the same cycle, and
+           a head granted in full takes its next entry.
+Bank       Each macro is driven by the write-back register P5 where P5
+           writes it, and otherwise by its bank port register. Read data
+           reaches the read decode and P2 one cycle later.
+P1         Bank read of the operation, from its bank port.
+P2         Correction and the forwarding multiplexer.
+P3         Execute. An integer operation takes the result one ahead at its
+           input.
+P4         Rounding and ECC encode. An FP result is final only at its end.
+P5         The write-back register, which drives the macro. Waits park and
+           flips wake here.
+=========  ===============================================================
 
-For each word, the S2 mux takes the youngest older operation on that word.
+Every grant that is legal and leaves no requester out is explored, so every
+order of the work-conserving arbiter, the remote share included, is a subset
+of what the model checks. One operation enters per cycle, with all its banks.
 
-=========================================  ===================================
-Youngest older operation on the word       Operand taken in S2
-=========================================  ===================================
-Integer operation in S3                    Its result, the same cycle
-Integer operation in S4                    Its result register
-FP add in S3 or S4                         None, the operation holds
-Written back in the previous cycle         The write-back register
-None                                       The corrected read
-Poisoned operation in S3 or S4             Its own operand word, with that
-                                           word's poison
-=========================================  ===================================
+For each word of an operation, the youngest older operation on that word
+gives the operand. Distance is counted in cycles between the two grants.
+
+==========  ===================  ===================  =======================
+Distance    Taken in             From                 When
+==========  ===================  ===================  =======================
+1           P3, at its input     P4 result register   Integer result and
+                                                      integer consumer only
+2           P2 multiplexer       P4 result register   Integer result only
+3           P2 multiplexer       P5 (write-back)      Any result, FP rounded
+4           Never                The reservation      Cannot happen
+                                 keeps the grant off
+                                 the bank
+5 or more   P2                   The corrected read   Always
+==========  ===================  ===================  =======================
+
+A poisoned source gives its own operand word with that word's poison instead
+of its result.
 
 Values are two bits wide. An integer add adds one and an FP add adds two,
-modulo four, and an FP add that is forwarded before rounding gives a wrong
-value. A CAS swaps in 3 when the word is 0. The 64-bit add carries from the
-low word into the high word. A barrier keeps pending arrivals in the low word
-and the phase in the high word.
+modulo four, and an FP result taken before rounding is wrong. A CAS swaps in 3
+when the word is 0, and a 32-bit store writes 2. The 64-bit add carries from
+the low word into the high word. A barrier keeps its pending count in the low
+word and its phase in the high word, and an arrive and a bulk byte update
+each take one off the count.
 
-Three mixes start from reset, each with at most five operations from either
-queue.
+Four mixes start from reset.
 
 ==========  ==================================================================
 Mix         Operations and fault
 ==========  ==================================================================
-Forwarding  32-bit integer add on either word, FP add on either word, CAS on
-            the low word, 64-bit add, one uncorrectable error on the low word
-Plain       Integer add, 32-bit load and store on the low word, 64-bit load
-            and store, one single-bit error on either word
-Barrier     Arrive and wait on phase 0, one uncorrectable error on either word
+Forwarding  Three operations from either head: 32-bit integer add and FP add
+            on either word, CAS on the low word, 64-bit add. One uncorrectable
+            error on the low word
+Hold        Four requests. Remote: CAS on word 0, store to word 2. Local: CAS,
+            load and store on word 0, store to word 2
+Scrub and   Four requests. Remote: store to word 0, 64-bit load and store.
+pair        Local: load and store on word 0, 64-bit load. One single-bit
+            error on either word of the pair
+Barrier     Four requests: arrives from either head, waits on phase 0 from
+            the local head, counted bulk flits. One uncorrectable error on
+            either word
 ==========  ==================================================================
 
-The reference serializes each operation when it enters S1 and each plain
-access when it is granted. It records what every operation must return and
-checks it at write-back or grant, with poison. It also checks that writes to a
-word land in serial order, that a 64-bit load is never torn, that a barrier
-update wakes exactly the waits that the serial order parks, and that memory
-and the parked waits match the reference whenever the pipeline is idle. A
-liveness property checks that the pipeline can always drain. Fifteen cover
-points make sure that every forwarding source, both FP holds, poison
-forwarding, the same-address hold, a pending scrub meeting a store, parking,
-waking by a flip and waking by poison are reached.
+The reference serializes each plain access in its bank cycle and each
+operation in execute, where its operand is final. It checks every load and
+every operand, with poison, against the serial order as it happens, so no
+plain access to an operation's word may take effect between the operation's
+read and its write-back. It also checks that each source's accesses take
+effect in its program order, that no cycle has the write-back register and a
+bank port on one macro, that a barrier update wakes exactly the waits that
+the serial order parks, and that memory and the parked waits match the
+reference whenever the target is idle. A liveness property checks that the
+target can always drain, so every request completes, and deadlock detection
+that some move is always possible. Eighteen cover points make sure that every
+forwarding distance, the rounded FP result at distance three, an FP operation
+two behind an integer one, an operation waiting for an FP result, poison
+forwarding, the hold by an offer register, a plain access meeting the
+write-back reservation, the pair, a scrub meeting a store, parking, waking by
+a flip, by a bulk update and by poison, and a bulk head waiting for its update
+register are reached.
+
+Bank path rules
+---------------
+
+These are the rules the RTL of the new bank path follows. The model checks
+them together, and ``make model`` shows the failure of each marked one on a
+faulty copy.
+
+*Forwarding.* The table above. The multiplexer in P2 picks P4 over P5 over
+the corrected read, and the P3 input then replaces a word that the P4
+operation also touches. An FP operation takes nothing at the P3 input,
+because its alignment in P2 needs the final operand.
+
+*FP waits* (fault ``no_fp_wait``, design review 15 and 17). Both are decided
+from flops.
+
+#. An operation is not offered while an FP operation on one of its words is
+   in P1, that is, was granted in the cycle before.
+#. When an operation is offered, its offer register also gets a mask of the
+   operation sources whose offer register holds an operation on one of its
+   words, where either of the two is FP. Its own source is among them when the
+   operation moves up behind one. The arbiter does not grant it in a cycle
+   right after it granted a source in the mask, which it reads from its own
+   register of the last operation source granted.
+
+So an operation behind an FP operation on its word is granted three cycles
+after it at the earliest (it waits two cycles) and takes the rounded result
+from P5. An FP operation behind an integer operation is granted two cycles
+after it at the earliest (one cycle of wait) and takes the result in P2. An
+integer operation behind an integer operation never waits.
+
+*Same-address hold* (fault ``hold_no_offer``, design review 18). A plain
+access to word w is not offered in the next cycle while w is touched by any
+of these registers of the current cycle:
+
+#. the offer register of any operation source, its own head's included,
+#. P1, which holds an operation whose read is in its bank port register,
+#. P2, P3 and P4.
+
+P5 is not compared: an access offered in the next cycle drives its macro two
+cycles later, after P5's write. A held word of a 64-bit plain access holds its
+partner. The P3 and P4 compares are not needed for correctness, because the
+reservation keeps a plain access off the bank in the cycle the operation is in
+P4. A copy without them also passes (591,000 states), and a load behind an
+atomic then returns one cycle earlier. The plan keeps them, and the RTL may
+drop them.
+
+*Write-back reservation* (fault ``reserve_from_execute``, design review 20).
+In cycle t the arbiter grants no bank, to a plain access or to an operation's
+read, that the operation in P4 touches in cycle t, poisoned or not, because
+P5 drives those macros in t+1, when the bank port loaded in t does. Taken from
+P3 instead, a grant in the next cycle meets the write-back on the macro.
+
+*Scrub* (fault ``scrub_captured``, design review 19). The scrub queue is an
+operation source like the others. A load's bank read in cycle t reaches the
+read decode in t+1, the scrub is queued at the end of t+1 and offered in t+3.
+It reads the word again and writes back its own corrected read, under the hold
+and forwarding. Writing back the value the load captured loses a store that
+lands in between.
+
+*Bulk update register.* The flit that closes a run retires and hands its count
+to the register in the same cycle if the register is free, and otherwise
+waits. The register is an operation source with its own offer register, so the
+hold, the FP waits and the reservation treat it as they treat a head.
+
+*Pair rule.* Both words of an aligned pair are granted together to a plain
+access of a flit, as before.
+
+*Poison* (faults ``no_poison_forward`` and ``poison_whole_op``, design
+review 6), *waits and wakes* (fault ``wake_at_execute``) follow the rules
+below, unchanged.
 
 Rules the design follows
 ------------------------
@@ -202,29 +316,23 @@ Messages:
    ingress queues are empty is not enough, because a request can still be in
    the router.
 
-Atomic pipeline:
+Atomic pipeline, besides the bank path rules above:
 
-#. The forwarding mux follows the table above.
-#. An operation holds in S2 while the result it needs is an FP add in S3 or S4
-   (at most two cycles), and S1 accepts nothing while S2 holds.
-#. While an operation holds in S2, its operand register keeps loading every
-   word that has a forwarding source. Otherwise it falls back to its own read
-   once that source has written back, and the read is stale.
 #. A poisoned operation returns poison and writes nothing. Its forwarded
    value is its own operand, word by word with that word's poison, so a
    32-bit operation on the good word of a poisoned 64-bit operation still
-   succeeds.
-#. A plain access to a word waits while an operation on that word is in S2 or
-   S3, and write-back owns the bank in S4.
-#. The two banks of an aligned 8-byte pair are granted together whenever a
-   plain access uses both words.
-#. A load that corrects a single-bit error requests a scrub, which is a fresh
-   read-modify-write through the pipeline under the same-address hold. A
-   request that finds the scrub register full is dropped, because the next
-   read of the word requests it again.
-#. Waits park and flips wake at write-back, in pipeline order.
+   succeeds (faults ``no_poison_forward`` and ``poison_whole_op``).
+#. A load that corrects a single-bit error queues a scrub. A request that
+   finds the scrub queue full is dropped, because the next read of the word
+   requests it again.
+#. Waits park and flips wake at write-back, in pipeline order (fault
+   ``wake_at_execute``).
 #. Any barrier operation that finds its barrier poisoned wakes every wait
    parked on it with poison.
+
+The rule of the first release that kept loading a held operand in the
+correct stage is gone, because no operation waits inside the pipeline any
+more: it waits at its source before it reads.
 
 What the models leave out
 -------------------------
@@ -252,36 +360,52 @@ Message model:
 
 Pipeline model:
 
-- One pair of words, two queue heads, at most five operations per run, and
-  one fault per run.
+- One pair of words and one more row of bank 0, two queue heads with one
+  entry behind each, the bulk head, and three or four requests per run with
+  one fault. The hold mix was cut from five requests to four, and the
+  forwarding mix to three, to keep the run within the limit.
+- The warp head is one 32-bit or 64-bit access at a time. Waves, lanes that
+  share a word, the second candidate of each bank and merges are not
+  modeled, nor are data words of bulk flits, so the update register's choice
+  of cycles clear of the data banks and its hold of bulk words on its pair
+  are left to the target's tests.
 - Minimum, maximum, logic, exchange, packed 16-bit adds and sub-word merges
   are left out. They use the same forwarding paths as the integer add or the
-  FP add.
-- An uncorrectable error is injected only into a word that no operation in
-  the pipeline holds, because the serial order has no place for it otherwise.
-- The transaction barrier is reduced to arrive and wait. Expect and byte
-  updates are the same 64-bit read-modify-write.
-- With the pair grant turned off, only 64-bit loads are split across cycles.
+  FP add. A CAS whose compare fails writes its old value back, where the
+  design writes nothing, which only adds writes.
+- Only grants that leave no requester out are explored. An arbiter that
+  leaves a bank idle while an operation waits for its partner bank only
+  delays requests, as late arrivals do.
+- An uncorrectable error is injected only into a word that no operation has
+  read and not yet written back, because the serial order has no place for
+  it otherwise.
+- Values are checked word by word. A torn 64-bit load is not detected, so
+  the pair rule is left to ``pipe_pair_grant``.
+- The transaction barrier is reduced to a count and a phase. Expect, byte
+  counts of ordered flits and byte combining are the same 64-bit
+  read-modify-write. Response slots, the remote deficit, the error report and
+  the bulk acknowledgment are not modeled.
 
 Results
 -------
 
-Measured with ``make model`` over three runs on a shared development machine
-(Intel Xeon, rumur 2025.02.02, two verifier threads per model). The times
-include generating and compiling the verifier, and they vary with the load on
-the machine.
+Measured with ``make model`` on a shared development machine (Intel Xeon,
+rumur 2025.02.02, two verifier threads per model, the two models side by
+side). The times include generating and compiling the verifier, and they vary
+with the load on the machine. The message model was measured over three runs
+before the pipeline model changed.
 
 =============================  ===========  ==========  ===========  ==========
 Run                            State size   States      Time         Result
 =============================  ===========  ==========  ===========  ==========
 Message model                  842 bits     569,179     45 to 65 s   No error
-Pipeline model                 236 bits     1,115,287   75 to 97 s   No error
+Pipeline model                 442 bits     591,539     93 s         No error
 =============================  ===========  ==========  ===========  ==========
 
-Every run with one rule turned off failed as expected, within 30 seconds each
-except the run without the poison wake, which explores every state to show
-the liveness failure and takes up to 110 seconds. The whole target takes four
-and a half to five minutes.
+Every run with one rule turned off or its fault applied failed as expected,
+within 40 seconds each except the run without the poison wake, which explores
+every state to show the liveness failure and takes up to 110 seconds. The
+whole target takes four and a half minutes.
 
 Test cases from counterexamples
 -------------------------------
@@ -313,8 +437,9 @@ Test                           Unit     Stimulus                                
                                         multicast to ranks 1 and 2 has not begun      with exited rank. Rank 1's share of the copy
                                                                                       is written whole or fails whole with one
                                                                                       acknowledgment, and rank 2 gets its data
-``pipe_fp_then_int``           Atomic   FP add on a word, then an integer add on it   The integer add returns the rounded FP
-                                        the next cycle                                result, and the word ends one higher
+``pipe_fp_then_int``           Atomic   FP add on a word, then an integer add on it   The integer add is granted three cycles
+                                        offered the next cycle                        after the FP add, returns the rounded FP
+                                                                                      result, and the word ends one higher
 ``pipe_held_operand``          Atomic   Integer add on the low word, FP add on the    The 64-bit add returns both updated words,
                                         high word and a 64-bit add on the pair in     and memory holds its result
                                         three consecutive cycles
@@ -333,4 +458,17 @@ Test                           Unit     Stimulus                                
                                         the scrub
 ``pipe_park_wake_same_cycle``  Txbar    Barrier with two arrivals pending: arrive,    The wait is woken by the second arrive's
                                         wait and arrive in consecutive cycles         phase flip
+``pipe_cas_store_same_cycle``  Target   Word at 0. A remote CAS of 0 to 3 and a       The CAS returns 0 and the word ends 2, or
+                                        local store of 2 reach their heads in one     the CAS returns 2 and fails. A CAS that
+                                        cycle, and the CAS wins the bank (review 18)  returns 0 with the word at 3 lost the store
+``pipe_int_then_fp``           Atomic   Integer add on a word, then an FP add on it   The FP add is granted one cycle later and
+                                        offered the next cycle                        adds to the integer result
+``pipe_scrub_then_store``      Target   Single-bit error on a word, a load of it,     The word ends with the stored value and good
+                                        and a store to it granted two cycles after    ECC
+                                        the load, on each queue (review 19)
+``pipe_writeback_bank``        Target   An atomic on a word, then a plain write to    Every write lands, no write is granted for
+                                        another row of its bank offered in every      the cycle of the write-back, and the second
+                                        following cycle, and a second atomic on the   atomic returns the first one's result
+                                        word offered four cycles after the first
+                                        (review 20)
 =============================  =======  ============================================  ============================================

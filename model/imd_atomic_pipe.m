@@ -1,70 +1,86 @@
--- Imst-DSM atomic pipeline and bank arbitration
+-- Imst-DSM target bank path and atomic pipeline, cycle by cycle
+--
+-- Three registered stages: offer (every head registers what it asks for in
+-- the next cycle from its own registers), grant (the arbiter reads only offer
+-- registers and its own registers and loads the bank port registers) and bank
+-- (each macro is driven from its bank port register or from the write-back
+-- register of the atomic pipeline). The atomic pipeline has five stages:
+-- P1 bank read, P2 correction and forwarding, P3 execute, P4 rounding and ECC
+-- encode, P5 the write-back register that drives the macro.
+--
+-- Faults of the design review are applied to copies by model/run.sh. Lines
+-- that a fault edits carry a "fault:" comment naming it.
 
 const
   BUDGET  : 5;
   RELOAD  : 2;
-  SEQMAX  : 2 * BUDGET;
-
-  -- Each rule of the design can be turned off to show the failure it prevents.
-  FIX_FP_INTERLOCK     : true;
-  FIX_POISON_FORWARD   : true;
-  FIX_SAME_ADDR_HOLD   : true;
-  FIX_PAIR_GRANT       : true;
-  FIX_SCRUB_RMW        : true;
-  FIX_PARK_AT_WRITEBACK : true;
-  FIX_HELD_OPERAND_RELOAD : true;
-  FIX_POISON_PER_WORD  : true;
+  NONE    : 4;
 
 type
-  word_t  : 0..1;
+  -- Words 0 and 1 are an aligned 8-byte pair in banks 0 and 1. Word 2 is
+  -- another row of bank 0.
+  word_t  : 0..2;
+  bank_t  : 0..1;
   val_t   : 0..3;
-  queue_t : 0..1;
-  owner_t : 0..3;
-  seq_t   : 0..SEQMAX;
-  last_t  : -1..SEQMAX;
+  head_t  : 0..1;       -- remote (ordered) head, local head
+  src_t   : 0..3;       -- operation sources: remote head, local head,
+                        -- scrub queue, bulk update register
+  opsel_t : 0..4;       -- granted operation source, NONE for none
+  psel_t  : 0..2;       -- plain grant of a bank: none, remote, local
   wake_t  : 0..BUDGET;
   budget_t : 0..BUDGET;
+  tk_t    : 0..BUDGET + 1;
 
   kind_t : enum { K_ADD, K_FADD, K_CAS, K_ADD64, K_LD32, K_ST32, K_LD64, K_ST64,
-                  K_SCRUB, K_ARRIVE, K_WAIT };
-  mode_t : enum { M_FORWARD, M_PLAIN, M_BARRIER };
+                  K_SCRUB, K_ARRIVE, K_WAIT, K_BYTES };
+  mode_t : enum { M_FORWARD, M_HOLD, M_SCRUB, M_BARRIER };
   ecc_t  : enum { E_OK, E_SINGLE, E_DOUBLE };
-  src_t  : enum { SRC_S3, SRC_S4, SRC_WB, SRC_READ };
 
   cell_t : record
     val : val_t;
     ecc : ecc_t;
   end;
 
-  qop_t : record
-    valid  : boolean;
-    kind   : kind_t;
-    word   : word_t;
-    done   : array [word_t] of boolean;
-    stale  : boolean;
-    torn   : boolean;
+  -- An entry of a queue head or of the entry behind it.
+  req_t : record
+    valid : boolean;
+    kind  : kind_t;
+    word  : word_t;
+    tk    : tk_t;
+    done  : array [word_t] of boolean;
+  end;
+
+  -- Offer register of an operation source: the one operation with its words,
+  -- and the sources whose grant in this cycle it must not follow in the next.
+  ooff_t : record
+    valid : boolean;
+    kind  : kind_t;
+    word  : word_t;
+    mask  : array [src_t] of boolean;
+  end;
+
+  -- Bank port register of a plain access.
+  bp_t : record
+    valid : boolean;
+    head  : head_t;
+    word  : word_t;
+    store : boolean;
+    val   : val_t;
+    tk    : tk_t;
   end;
 
   pop_t : record
     valid   : boolean;
+    src     : src_t;
     kind    : kind_t;
     word    : word_t;
-    seq     : seq_t;
-    v       : array [word_t] of val_t;
-    bad     : array [word_t] of boolean;
+    tk      : tk_t;
+    v       : array [bank_t] of val_t;
+    bad     : array [bank_t] of boolean;
     pois    : boolean;
-    res     : array [word_t] of val_t;
+    res     : array [bank_t] of val_t;
     cap     : val_t;
-    exp     : array [word_t] of val_t;
-    exppois : boolean;
-    exppark : boolean;
     expwake : wake_t;
-  end;
-
-  wb_t : record
-    valid : array [word_t] of boolean;
-    val   : array [word_t] of val_t;
-    pois  : array [word_t] of boolean;
   end;
 
   scrub_t : record
@@ -73,31 +89,44 @@ type
     cap   : val_t;
   end;
 
+  upd_t : record
+    valid : boolean;
+    tk    : tk_t;
+  end;
+
 var
   mode    : mode_t;
   mem     : array [word_t] of cell_t;
-  q       : array [queue_t] of qop_t;
+  q       : array [head_t] of req_t;      -- queue heads
+  n       : array [head_t] of req_t;      -- entries behind the heads
+  poff    : array [head_t] of array [word_t] of boolean;  -- plain offers
+  ooff    : array [src_t] of ooff_t;      -- operation offers
+  bp      : array [bank_t] of bp_t;       -- bank port registers (plain)
   scrub   : scrub_t;
-  p2      : pop_t;
-  p3      : pop_t;
-  p4      : pop_t;
-  wb      : wb_t;
+  bulk    : upd_t;                        -- counted bulk flit at the bulk head
+  upd     : upd_t;                        -- bulk update register
+  p1      : pop_t;                        -- bank read (the op's bank port)
+  p2      : pop_t;                        -- correct and forward
+  p3      : pop_t;                        -- execute
+  p4      : pop_t;                        -- round and encode
+  p5      : pop_t;                        -- write-back register
   parked  : wake_t;
   budget  : budget_t;
   injected : boolean;
+  dec     : scrub_t;                      -- read decode of a load
 
   -- serial-order reference
   ref     : array [word_t] of val_t;
   refpois : array [word_t] of boolean;
   refpark : wake_t;
-  serial  : seq_t;
-  lastw   : array [word_t] of last_t;
+  lastser : array [src_t] of tk_t;
 
 -- Operation classes
 
 function is_wide(k : kind_t) : boolean;
 begin
-  return k = K_ADD64 | k = K_LD64 | k = K_ST64 | k = K_ARRIVE | k = K_WAIT;
+  return k = K_ADD64 | k = K_LD64 | k = K_ST64 | k = K_ARRIVE | k = K_WAIT
+         | k = K_BYTES;
 end;
 
 function is_plain(k : kind_t) : boolean;
@@ -117,28 +146,43 @@ end;
 
 function is_barrier(k : kind_t) : boolean;
 begin
-  return k = K_ARRIVE | k = K_WAIT;
+  return k = K_ARRIVE | k = K_WAIT | k = K_BYTES;
 end;
 
-function in_menu(m : mode_t; k : kind_t; w : word_t) : boolean;
+function bank_of(w : word_t) : bank_t;
+begin
+  return w % 2;
+end;
+
+function touches(k : kind_t; wd : word_t; w : word_t) : boolean;
+begin
+  if is_wide(k) then
+    return w <= 1;
+  endif;
+  return wd = w;
+end;
+
+function in_menu(m : mode_t; h : head_t; k : kind_t; w : word_t) : boolean;
 begin
   if is_wide(k) & w != 0 then
     return false;
   endif;
   switch m
   case M_FORWARD:
-    return k = K_ADD | k = K_FADD | k = K_ADD64 | (k = K_CAS & w = 0);
-  case M_PLAIN:
-    return (k = K_ADD & w = 0) | ((k = K_LD32 | k = K_ST32) & w = 0)
-           | k = K_LD64 | k = K_ST64;
+    return w <= 1 & (k = K_ADD | k = K_FADD | k = K_ADD64 | (k = K_CAS & w = 0));
+  case M_HOLD:
+    if h = 0 then
+      return (k = K_CAS & w = 0) | (k = K_ST32 & w = 2);
+    endif;
+    return (k = K_CAS | k = K_LD32 | k = K_ST32) & w = 0 | (k = K_ST32 & w = 2);
+  case M_SCRUB:
+    if h = 0 then
+      return (k = K_ST32 & w = 0) | k = K_LD64 | k = K_ST64;
+    endif;
+    return (k = K_LD32 | k = K_ST32) & w = 0 | k = K_LD64;
   else
-    return k = K_ARRIVE | k = K_WAIT;
+    return k = K_ARRIVE | (k = K_WAIT & h = 1);
   endswitch;
-end;
-
-function q_touches(i : queue_t; w : word_t) : boolean;
-begin
-  return q[i].valid & (is_wide(q[i].kind) | q[i].word = w);
 end;
 
 function p_touches(p : pop_t; w : word_t) : boolean;
@@ -146,23 +190,42 @@ begin
   if !p.valid then
     return false;
   endif;
-  return is_wide(p.kind) | p.word = w;
+  return touches(p.kind, p.word, w);
+end;
+
+function o_touches(o : ooff_t; w : word_t) : boolean;
+begin
+  if !o.valid then
+    return false;
+  endif;
+  return touches(o.kind, o.word, w);
+end;
+
+function overlap(k1 : kind_t; w1 : word_t; k2 : kind_t; w2 : word_t) : boolean;
+begin
+  return exists w : word_t do touches(k1, w1, w) & touches(k2, w2, w) endexists;
+end;
+
+function p_overlap(a : pop_t; b : pop_t) : boolean;
+begin
+  return a.valid & b.valid & overlap(a.kind, a.word, b.kind, b.word);
 end;
 
 function store_value(k : kind_t; w : word_t) : val_t;
 begin
   if k = K_ST32 then
-    return 3;
+    return 2;
   endif;
   return w + 1;
 end;
 
 -- New value of the words an operation touches, from its old value. An FP add
--- adds two and an integer add one, modulo four. The 64-bit add carries from
--- the low word into the high word. A barrier keeps its pending arrivals in the
--- low word and its phase in the high word.
-function compute(p : pop_t; old : array [word_t] of val_t) : array [word_t] of val_t;
-var res : array [word_t] of val_t;
+-- adds two and an integer add one, modulo four. A CAS swaps in 3 when the
+-- word is 0. The 64-bit add carries from the low word into the high word. A
+-- barrier keeps its pending count in the low word and its phase in the high
+-- word; an arrive and a bulk byte update both take one off the count.
+function compute(p : pop_t; old : array [bank_t] of val_t) : array [bank_t] of val_t;
+var res : array [bank_t] of val_t;
 begin
   undefine res;
   switch p.kind
@@ -184,12 +247,8 @@ begin
       res[1] := old[1];
     endif;
   case K_SCRUB:
-    if FIX_SCRUB_RMW then
-      res[p.word] := old[p.word];
-    else
-      res[p.word] := p.cap;
-    endif;
-  case K_ARRIVE:
+    res[p.word] := old[p.word];  -- fault:scrub_rmw
+  case K_ARRIVE, K_BYTES:
     if old[0] = 1 then
       res[0] := RELOAD;
       res[1] := (old[1] + 1) % 2;
@@ -206,199 +265,173 @@ begin
   return res;
 end;
 
--- Forwarding table
+-- Operation sources
 
--- Youngest older source of word w for the operation in S2. The S3 result is
--- taken combinationally, the S4 result from its register, and the write-back
--- register holds the word written in the previous cycle.
-function s2_source(w : word_t; oldwb : wb_t) : src_t;
+function src_valid(s : src_t) : boolean;
 begin
-  if p_touches(p3, w) then
-    return SRC_S3;
-  elsif p_touches(p4, w) then
-    return SRC_S4;
-  elsif oldwb.valid[w] then
-    return SRC_WB;
-  endif;
-  return SRC_READ;
-end;
-
--- An operation holds in S2 while the result it needs is an FP add not yet
--- rounded, which is in S3 or S4.
-function s2_stalls() : boolean;
-var s : src_t;
-begin
-  if !p2.valid | !FIX_FP_INTERLOCK then
-    return false;
-  endif;
-  for w : word_t do
-    if p_touches(p2, w) then
-      s := s2_source(w, wb);
-      if s = SRC_S3 & is_fp(p3.kind) then
-        return true;
-      endif;
-      if s = SRC_S4 & is_fp(p4.kind) then
-        return true;
-      endif;
-    endif;
-  endfor;
-  return false;
-end;
-
--- Take word w for the operation in S2 from an older operation on it. A
--- poisoned operation writes nothing, so it passes on its own operand with that
--- word's poison.
-procedure forward(src : pop_t; w : word_t);
-begin
-  if src.pois & FIX_POISON_FORWARD & FIX_POISON_PER_WORD then
-    p2.v[w] := src.v[w];
-    p2.bad[w] := src.bad[w];
-  elsif src.pois & FIX_POISON_FORWARD then
-    p2.v[w] := src.v[w];
-    p2.bad[w] := true;
-  elsif is_fp(src.kind) then
-    p2.v[w] := (src.res[w] + 3) % 4;
-    p2.bad[w] := false;
+  switch s
+  case 0, 1:
+    return q[s].valid & !is_plain(q[s].kind);
+  case 2:
+    return scrub.valid;
   else
-    p2.v[w] := src.res[w];
-    p2.bad[w] := false;
-  endif;
-end;
-
--- Bank grants
-
-function wb_busy(b : word_t) : boolean;
-begin
-  return p_touches(p4, b);
-end;
-
-function held(b : word_t) : boolean;
-begin
-  return FIX_SAME_ADDR_HOLD & (p_touches(p2, b) | p_touches(p3, b));
-end;
-
-function wants(o : owner_t; b : word_t) : boolean;
-begin
-  switch o
-  case 1, 2:
-    if !q_touches(o - 1, b) then
-      return false;
-    endif;
-    if is_plain(q[o - 1].kind) then
-      return !q[o - 1].done[b];
-    endif;
-    return true;
-  case 3:
-    return scrub.valid & scrub.word = b;
-  else
-    return false;
+    return upd.valid;
   endswitch;
 end;
 
-function to_pipe(o : owner_t) : boolean;
+function src_kind(s : src_t) : kind_t;
 begin
-  return o = 3 | ((o = 1 | o = 2) & !is_plain(q[o - 1].kind));
+  switch s
+  case 0, 1:
+    return q[s].kind;
+  case 2:
+    return K_SCRUB;
+  else
+    return K_BYTES;
+  endswitch;
 end;
 
-function valid_grant(g0 : owner_t; g1 : owner_t) : boolean;
-var g : array [word_t] of owner_t;
-    wide : boolean;
+function src_word(s : src_t) : word_t;
+begin
+  if s = 2 then
+    return scrub.word;
+  endif;
+  if s <= 1 then
+    if !is_wide(q[s].kind) then
+      return q[s].word;
+    endif;
+  endif;
+  return 0;
+end;
+
+-- Offer stage, read from flops only (the registers of the cycle before).
+
+-- The same-address hold of a plain access to word w.
+function held(w : word_t) : boolean;
+begin
+  return (exists s : src_t do o_touches(ooff[s], w) endexists)  -- fault:hold_offer
+         | p_touches(p1, w) | p_touches(p2, w) | p_touches(p3, w)
+         | p_touches(p4, w);
+end;
+
+-- An operation is not offered while an FP operation on one of its words is in
+-- P1, because it would reach P2 with that operation in P4, before rounding.
+function fp_wait(k : kind_t; wd : word_t) : boolean;
+begin
+  return p1.valid & is_fp(p1.kind) & overlap(k, wd, p1.kind, p1.word);  -- fault:fp_wait
+end;
+
+-- Grant stage
+
+-- The banks that the pipeline writes back in the next cycle.
+function reserved(b : bank_t) : boolean;
+begin
+  return p_touches(p4, b);  -- fault:reserve
+end;
+
+-- The word of head h's plain request on bank b, if it offers one.
+function offers_on(h : head_t; b : bank_t) : boolean;
+begin
+  return exists w : word_t do poff[h][w] & bank_of(w) = b endexists;
+end;
+
+function valid_grant(op : opsel_t; g0 : psel_t; g1 : psel_t) : boolean;
+var g : array [bank_t] of psel_t;
+    h : head_t;
 begin
   g[0] := g0;
   g[1] := g1;
-  for b : word_t do
-    if g[b] != 0 then
-      if wb_busy(b) | !wants(g[b], b) then
+  if op != NONE then
+    if !ooff[op].valid then
+      return false;
+    endif;
+    -- The operation must not follow a source it depends on by one cycle.
+    if p1.valid then
+      if ooff[op].mask[p1.src] then
         return false;
       endif;
-      if !to_pipe(g[b]) & held(b) then
-        return false;
-      endif;
-      if g[b] = 3 then
-        wide := false;
-      else
-        wide := is_wide(q[g[b] - 1].kind);
-      endif;
-      -- Both words of a pipeline operation enter S1 together, and the
-      -- pair grant does the same for plain accesses.
-      if wide & (to_pipe(g[b]) | FIX_PAIR_GRANT
-                 | is_store(q[g[b] - 1].kind)) then
-        if wants(g[b], 1 - b) & g[1 - b] != g[b] then
+    endif;
+    for b : bank_t do
+      if touches(ooff[op].kind, ooff[op].word, b) then
+        if reserved(b) | g[b] != 0 then
           return false;
         endif;
       endif;
+    endfor;
+  endif;
+  for b : bank_t do
+    if g[b] != 0 then
+      h := g[b] - 1;
+      if reserved(b) | !offers_on(h, b) then
+        return false;
+      endif;
+      -- Pair rule: both words of a plain 64-bit access are granted together.
+      if offers_on(h, 1 - b) & g[1 - b] != g[b] & is_wide(q[h].kind) then
+        return false;
+      endif;
     endif;
   endfor;
-  -- One operation enters S1 per cycle, and only when S2 moves on.
-  if to_pipe(g0) & to_pipe(g1) & g0 != g1 then
+  return true;
+end;
+
+-- The arbiter is work-conserving: no bank is left idle that a requester in
+-- the grant could still have, and an operation that could still enter does.
+function maximal_grant(op : opsel_t; g0 : psel_t; g1 : psel_t) : boolean;
+begin
+  if !valid_grant(op, g0, g1) then
     return false;
   endif;
-  if (to_pipe(g0) | to_pipe(g1)) & p2.valid & s2_stalls() then
-    return false;
+  if op = NONE then
+    if exists s : src_t do valid_grant(s, g0, g1) endexists then
+      return false;
+    endif;
   endif;
+  for h : psel_t do
+    if h != 0 then
+      if g0 = 0 & valid_grant(op, h, g1) then
+        return false;
+      endif;
+      if g1 = 0 & valid_grant(op, g0, h) then
+        return false;
+      endif;
+      if g0 = 0 & g1 = 0 & valid_grant(op, h, h) then
+        return false;
+      endif;
+    endif;
+  endfor;
   return true;
 end;
 
 -- Reference
 
-procedure order_write(w : word_t; s : seq_t);
+procedure order_source(s : src_t; tk : tk_t);
 begin
-  if s <= lastw[w] then
-    error "writes to one word landed out of serial order";
+  if tk > lastser[s] then
+    error "one source's accesses took effect out of program order";
   endif;
-  lastw[w] := s;
+  lastser[s] := tk;
 end;
 
--- A load granted one word at a time is torn when one update changes both a
--- word it has read and one it has not, or changes a word it has not read
--- after a word it has read has changed.
-procedure note_write(touched : array [word_t] of boolean);
-var read_hit : boolean;
-    unread_hit : boolean;
-begin
-  for i : queue_t do
-    if q[i].valid then
-      if q[i].kind = K_LD64 & (q[i].done[0] | q[i].done[1]) then
-        read_hit := false;
-        unread_hit := false;
-        for w : word_t do
-          if touched[w] then
-            if q[i].done[w] then
-              read_hit := true;
-            else
-              unread_hit := true;
-            endif;
-          endif;
-        endfor;
-        if unread_hit & (read_hit | q[i].stale) then
-          q[i].torn := true;
-        endif;
-        if read_hit then
-          q[i].stale := true;
-        endif;
-      endif;
-    endif;
-  endfor;
-end;
-
--- Serialize an operation entering S1 and record what it must return.
+-- Serialize an operation in execute, where its operand is final, and check
+-- the operand and its poison against the serial order. No plain access to its
+-- words may take effect between its bank read and its write-back.
 procedure serialize(var p : pop_t);
 var touched_bad : boolean;
-    newv : array [word_t] of val_t;
-    touched : array [word_t] of boolean;
 begin
-  p.seq := serial;
-  serial := serial + 1;
   touched_bad := false;
-  for w : word_t do
+  for w : bank_t do
     if p_touches(p, w) & refpois[w] then
       touched_bad := true;
     endif;
   endfor;
-  undefine p.exp;
-  p.exppark := false;
-  p.expwake := 0;
-  p.exppois := touched_bad;
+  if p.pois != touched_bad then
+    error "poison differs from the serial order";
+  endif;
+  if is_barrier(p.kind) then
+    p.expwake := 0;
+  else
+    undefine p.expwake;
+  endif;
   if touched_bad then
     if is_barrier(p.kind) then
       p.expwake := refpark;
@@ -406,30 +439,26 @@ begin
     endif;
     return;
   endif;
-  for w : word_t do
+  for w : bank_t do
     if p_touches(p, w) then
-      p.exp[w] := ref[w];
+      if p.kind != K_SCRUB & p.v[w] != ref[w] then
+        error "atomic returned a value other than the serial order gives";
+      endif;
     endif;
   endfor;
-  if p.kind = K_WAIT then
-    if ref[1] % 2 = 0 then
-      p.exppark := true;
-      refpark := refpark + 1;
-    endif;
+  if p.kind = K_WAIT & ref[1] % 2 = 0 then
+    refpark := refpark + 1;
   endif;
-  if p.kind = K_ARRIVE & ref[0] = 1 then
+  if (p.kind = K_ARRIVE | p.kind = K_BYTES) & ref[0] = 1 then
     p.expwake := refpark;
     refpark := 0;
   endif;
   if p.kind != K_SCRUB then
-    newv := compute(p, ref);
-    for w : word_t do
-      touched[w] := p_touches(p, w);
-      if touched[w] then
-        ref[w] := newv[w];
+    for w : bank_t do
+      if p_touches(p, w) then
+        ref[w] := p.res[w];
       endif;
     endfor;
-    note_write(touched);
   endif;
 end;
 
@@ -441,171 +470,87 @@ begin
   parked := 0;
 end;
 
--- Write-back stage: result check, bank write and barrier park and wake.
+-- Bank stage, write-back half: result check, bank write, park and wake.
 procedure writeback();
 var flip : boolean;
 begin
-  if p4.exppois != p4.pois then
-    error "poison differs from the serial order";
-  endif;
-  if !p4.pois then
-    for w : word_t do
-      if p_touches(p4, w) then
-        if p4.kind != K_SCRUB & p4.v[w] != p4.exp[w] then
-          error "atomic returned a value other than the serial order gives";
-        endif;
-        mem[w].val := p4.res[w];
+  if !p5.pois then
+    for w : bank_t do
+      if p_touches(p5, w) then
+        mem[w].val := p5.res[w];
         mem[w].ecc := E_OK;
-        order_write(w, p4.seq);
       endif;
     endfor;
   endif;
-  for w : word_t do
-    if p_touches(p4, w) then
-      wb.valid[w] := true;
-      if p4.pois & FIX_POISON_FORWARD then
-        wb.val[w] := p4.v[w];
-        wb.pois[w] := p4.bad[w] | !FIX_POISON_PER_WORD;
-      else
-        wb.val[w] := p4.res[w];
-        wb.pois[w] := false;
-      endif;
-    endif;
-  endfor;
-  if is_barrier(p4.kind) then
-    if p4.pois then
-      wake_parked(p4.expwake);
-    elsif p4.kind = K_WAIT then
-      if (p4.v[1] % 2 = 0) != p4.exppark then
-        error "wait parked against the serial order";
-      endif;
-      if p4.exppark then
+  if is_barrier(p5.kind) then
+    if p5.pois then
+      wake_parked(p5.expwake);
+    elsif p5.kind = K_WAIT then
+      if p5.v[1] % 2 = 0 then
         parked := parked + 1;
       endif;
     else
-      flip := p4.v[0] = 1;
-      if FIX_PARK_AT_WRITEBACK then
-        if flip then
-          wake_parked(p4.expwake);
-        elsif p4.expwake != 0 then
-          error "barrier update woke nothing where the serial order wakes";
-        endif;
+      flip := p5.v[0] = 1;
+      if flip then
+        wake_parked(p5.expwake);  -- fault:park_at_writeback
+      elsif p5.expwake != 0 then
+        error "barrier update woke nothing where the serial order wakes";
       endif;
     endif;
   endif;
 end;
 
--- A load that corrects a single-bit error asks for a scrub. A request that
--- finds the scrub register full is dropped, since the next read asks again.
+-- A load that corrects a single-bit error queues a scrub. A request that
+-- finds the scrub queue full is dropped, since the next read asks again.
 procedure request_scrub(w : word_t);
 begin
   if !scrub.valid then
     scrub.valid := true;
     scrub.word := w;
-    if FIX_SCRUB_RMW then
-      undefine scrub.cap;
-    else
-      scrub.cap := mem[w].val;
-    endif;
+    undefine scrub.cap;  -- fault:scrub_capture
   endif;
 end;
 
-procedure plain_grant(i : queue_t; b : word_t);
+-- Bank stage, plain half: the access that the bank port register drives.
+procedure plain_access(b : bank_t);
+var w : word_t;
 begin
-  if is_store(q[i].kind) then
-    mem[b].val := store_value(q[i].kind, b);
-    mem[b].ecc := E_OK;
+  w := bp[b].word;
+  order_source(bp[b].head, bp[b].tk);
+  if bp[b].store then
+    mem[w].val := bp[b].val;
+    mem[w].ecc := E_OK;
+    ref[w] := bp[b].val;
+    refpois[w] := false;
   else
-    if (mem[b].ecc = E_DOUBLE) != refpois[b] then
+    if (mem[w].ecc = E_DOUBLE) != refpois[w] then
       error "load poison differs from the serial order";
     endif;
-    if !refpois[b] & mem[b].val != ref[b] then
+    if !refpois[w] & mem[w].val != ref[w] then
       error "load returned a value other than the serial order gives";
     endif;
-    if mem[b].ecc = E_SINGLE then
-      request_scrub(b);
+    if mem[w].ecc = E_SINGLE then
+      dec.valid := true;
+      dec.word := w;
     endif;
   endif;
-  q[i].done[b] := true;
 end;
 
-procedure plain_complete(i : queue_t);
-var touched : array [word_t] of boolean;
+-- Take word w for an operation from an older one. A poisoned operation writes
+-- nothing, so it passes on its own operand with that word's poison. An FP
+-- result is final only in P5; taken earlier it is wrong.
+procedure forward(var p : pop_t; src : pop_t; w : bank_t; rounded : boolean);
 begin
-  for w : word_t do
-    if q_touches(i, w) then
-      if !q[i].done[w] then
-        return;
-      endif;
-    endif;
-  endfor;
-  if is_store(q[i].kind) then
-    for w : word_t do
-      if q_touches(i, w) then
-        order_write(w, serial);
-        ref[w] := store_value(q[i].kind, w);
-        refpois[w] := false;
-      endif;
-    endfor;
-    for w : word_t do
-      touched[w] := q_touches(i, w);
-    endfor;
-    note_write(touched);
-    serial := serial + 1;
-  elsif q[i].kind = K_LD64 & q[i].torn then
-    error "64-bit load returned a torn pair";
-  endif;
-  q[i].valid := false;
-  undefine q[i].kind;
-  undefine q[i].word;
-  undefine q[i].done;
-  undefine q[i].stale;
-  undefine q[i].torn;
-end;
-
-procedure enter_s1(o : owner_t; var p : pop_t);
-begin
-  p.valid := true;
-  if o = 3 then
-    p.kind := K_SCRUB;
-    p.word := scrub.word;
-    if FIX_SCRUB_RMW then
-      undefine p.cap;
-    else
-      p.cap := scrub.cap;
-    endif;
-    scrub.valid := false;
-    undefine scrub.word;
-    undefine scrub.cap;
+  if src.pois then  -- fault:poison_forward
+    p.v[w] := src.v[w];
+    p.bad[w] := src.bad[w];  -- fault:poison_per_word
+  elsif is_fp(src.kind) & !rounded then
+    p.v[w] := (src.res[w] + 3) % 4;
+    p.bad[w] := false;
   else
-    p.kind := q[o - 1].kind;
-    if is_wide(p.kind) then
-      undefine p.word;
-    else
-      p.word := q[o - 1].word;
-    endif;
-    undefine p.cap;
-    q[o - 1].valid := false;
-    undefine q[o - 1].kind;
-    undefine q[o - 1].word;
+    p.v[w] := src.res[w];
+    p.bad[w] := false;
   endif;
-  undefine p.v;
-  undefine p.bad;
-  for w : word_t do
-    if p_touches(p, w) then
-      p.v[w] := mem[w].val;
-      p.bad[w] := mem[w].ecc = E_DOUBLE;
-    endif;
-  endfor;
-  undefine p.pois;
-  undefine p.res;
-  serialize(p);
-end;
-
-function idle() : boolean;
-begin
-  return !q[0].valid & !q[1].valid & !scrub.valid
-         & !p2.valid & !p3.valid & !p4.valid;
 end;
 
 procedure clear_op(var p : pop_t);
@@ -614,42 +559,74 @@ begin
   p.valid := false;
 end;
 
+procedure clear_req(var r : req_t);
+begin
+  undefine r;
+  r.valid := false;
+end;
+
+function idle() : boolean;
+begin
+  return !q[0].valid & !q[1].valid & !n[0].valid & !n[1].valid
+         & !scrub.valid & !dec.valid & !bulk.valid & !upd.valid
+         & !bp[0].valid & !bp[1].valid
+         & !p1.valid & !p2.valid & !p3.valid & !p4.valid & !p5.valid;
+end;
+
 procedure start(m : mode_t);
 begin
   mode := m;
   for w : word_t do
     mem[w].ecc := E_OK;
-    lastw[w] := -1;
     refpois[w] := false;
+    mem[w].val := 0;
   endfor;
   if m = M_BARRIER then
     mem[0].val := RELOAD;
-    mem[1].val := 0;
-  else
-    mem[0].val := 0;
-    mem[1].val := 0;
   endif;
   for w : word_t do
     ref[w] := mem[w].val;
   endfor;
-  for i : queue_t do
-    undefine q[i];
-    q[i].valid := false;
+  for h : head_t do
+    clear_req(q[h]);
+    clear_req(n[h]);
+    for w : word_t do
+      poff[h][w] := false;
+    endfor;
+  endfor;
+  for s : src_t do
+    undefine ooff[s];
+    ooff[s].valid := false;
+    lastser[s] := BUDGET + 1;
+  endfor;
+  for b : bank_t do
+    undefine bp[b];
+    bp[b].valid := false;
   endfor;
   undefine scrub;
   scrub.valid := false;
+  undefine bulk;
+  bulk.valid := false;
+  undefine upd;
+  upd.valid := false;
+  clear_op(p1);
   clear_op(p2);
   clear_op(p3);
   clear_op(p4);
-  undefine wb;
-  for w : word_t do
-    wb.valid[w] := false;
-  endfor;
+  clear_op(p5);
   parked := 0;
   refpark := 0;
-  budget := BUDGET;
+  switch m
+  case M_FORWARD:
+    budget := BUDGET - 2;
+  case M_HOLD:
+    budget := BUDGET - 1;
+  else
+    budget := BUDGET - 1;
+  endswitch;
   injected := false;
-  serial := 0;
+  undefine dec;
+  dec.valid := false;
 end;
 
 startstate "forwarding mix"
@@ -657,9 +634,14 @@ begin
   start(M_FORWARD);
 end;
 
-startstate "plain access mix"
+startstate "hold mix"
 begin
-  start(M_PLAIN);
+  start(M_HOLD);
+end;
+
+startstate "scrub and pair mix"
+begin
+  start(M_SCRUB);
 end;
 
 startstate "barrier mix"
@@ -667,45 +649,49 @@ begin
   start(M_BARRIER);
 end;
 
--- Requests arrive at the remote and local queue heads.
-ruleset i : queue_t; k : kind_t; w : word_t do
+-- Requests arrive behind the remote and local heads, in program order.
+ruleset h : head_t; k : kind_t; w : word_t do
   rule "request arrives"
-    !q[i].valid & budget > 0 & in_menu(mode, k, w)
+    !n[h].valid & budget > 0 & in_menu(mode, h, k, w)
   ==>
   begin
-    q[i].valid := true;
-    q[i].kind := k;
+    n[h].valid := true;
+    n[h].kind := k;
     if is_wide(k) then
-      undefine q[i].word;
+      n[h].word := 0;
     else
-      q[i].word := w;
+      n[h].word := w;
     endif;
-    for b : word_t do
-      q[i].done[b] := false;
-    endfor;
-    if k = K_LD64 then
-      q[i].stale := false;
-      q[i].torn := false;
-    else
-      undefine q[i].stale;
-      undefine q[i].torn;
-    endif;
+    n[h].tk := budget;
+    undefine n[h].done;
     budget := budget - 1;
   endrule;
 endruleset;
 
--- Faults: a single-bit error for the plain mix, an uncorrectable error on a
--- word no operation holds for the other two.
+-- A counted bulk flit reaches the bulk head. Its data words are elsewhere.
+rule "bulk flit arrives"
+  mode = M_BARRIER & !bulk.valid & budget > 0
+==>
+begin
+  bulk.valid := true;
+  bulk.tk := budget;
+  budget := budget - 1;
+endrule;
+
+-- Faults: a single-bit error for the scrub mix, and for the forwarding and
+-- barrier mixes an uncorrectable error on a word that no operation has read
+-- and not yet written.
 ruleset w : word_t do
   rule "bit error in a word"
-    !injected & mem[w].ecc = E_OK
-    & (mode = M_PLAIN
-       | (!p_touches(p2, w) & !p_touches(p3, w) & !p_touches(p4, w)
-          & !(mode = M_FORWARD & w = 1)))
+    !injected & mem[w].ecc = E_OK & mode != M_HOLD
+    & w <= 1
+    & (mode = M_SCRUB
+       | ( !p_touches(p2, w) & !p_touches(p3, w) & !p_touches(p4, w)
+          & !p_touches(p5, w) & !(mode = M_FORWARD & w = 1)))
   ==>
   begin
     injected := true;
-    if mode = M_PLAIN then
+    if mode = M_SCRUB then
       mem[w].ecc := E_SINGLE;
     else
       mem[w].ecc := E_DOUBLE;
@@ -714,117 +700,256 @@ ruleset w : word_t do
   endrule;
 endruleset;
 
--- One clock cycle. Grant g0 and g1 name the owner of each bank: none, the
--- remote queue, the local queue or the scrub register.
-ruleset g0 : owner_t; g1 : owner_t do
+-- One clock cycle. op names the operation source granted (NONE for none), g0
+-- and g1 the head granted each bank for a plain access (0 for none). Every
+-- legal grant that leaves no requester out is explored, so every order of
+-- the work-conserving arbiter, the remote share included, is a subset.
+ruleset op : opsel_t; g0 : psel_t; g1 : psel_t do
   rule "clock"
-    valid_grant(g0, g1)
+    maximal_grant(op, g0, g1)
   ==>
-  var oldwb : wb_t;
-      start_parked : wake_t;
-      stall : boolean;
-      s : src_t;
-      g : array [word_t] of owner_t;
-      piped : array [word_t] of boolean;
-      entered : pop_t;
-      flip : boolean;
+  var g : array [bank_t] of psel_t;
+      drives : array [bank_t] of boolean;
+      h : head_t;
+      w : word_t;
+      n1 : pop_t;
+      n2 : pop_t;
+      n3 : pop_t;
+      n4 : pop_t;
+      n5 : pop_t;
+      nbp : array [bank_t] of bp_t;
+      npoff : array [head_t] of array [word_t] of boolean;
+      nooff : array [src_t] of ooff_t;
+      anyheld : boolean;
+      odec : scrub_t;
   begin
-    oldwb := wb;
-    start_parked := parked;
-    stall := s2_stalls();
+    odec := dec;
+    undefine dec;
+    dec.valid := false;
     g[0] := g0;
     g[1] := g1;
 
-    -- write back
-    undefine wb;
-    for w : word_t do
-      wb.valid[w] := false;
+    -- Bank stage. A macro is driven by the write-back register where P5
+    -- writes it, and otherwise by its bank port register. Reads see the
+    -- memory of the start of the cycle.
+    for b : bank_t do
+      drives[b] := p_touches(p5, b);
+      if drives[b] & (bp[b].valid | p_touches(p1, b)) then
+        error "the write-back and a bank port drove one macro";
+      endif;
     endfor;
-    if p4.valid then
+    n2 := p1;
+    if p1.valid then
+      undefine n2.v;
+      undefine n2.bad;
+      for b : bank_t do
+        if p_touches(p1, b) then
+          n2.v[b] := mem[b].val;
+          n2.bad[b] := mem[b].ecc = E_DOUBLE;
+        endif;
+      endfor;
+      if p1.src <= 1 then
+        order_source(p1.src, p1.tk);
+      elsif p1.src = 3 then
+        order_source(3, p1.tk);
+      endif;
+      undefine n2.src;
+      undefine n2.tk;
+    endif;
+    for b : bank_t do
+      if bp[b].valid & !drives[b] then
+        plain_access(b);
+      endif;
+    endfor;
+    if p5.valid then
       writeback();
     endif;
 
-    -- execute
+    -- Atomic pipeline. P4 rounds and encodes into the write-back register.
+    n5 := p4;
+
+    -- P3 executes. An integer operation takes the result of the operation
+    -- one ahead (now in P4) at its input. An FP operation aligned its
+    -- operand in P2 and takes nothing here.
+    n4 := p3;
     if p3.valid then
-      p3.res := compute(p3, p3.v);
-      if !FIX_PARK_AT_WRITEBACK & p3.kind = K_ARRIVE & !p3.pois then
-        flip := p3.v[0] = 1;
-        if flip then
-          if start_parked != p3.expwake then
-            error "barrier update woke a different number of waits than the serial order";
+      if !is_fp(p3.kind) then
+        for b : bank_t do
+          if p_touches(p3, b) & p_touches(p4, b) then
+            forward(n4, p4, b, false);
           endif;
-          parked := parked - start_parked;
-        elsif p3.expwake != 0 then
-          error "barrier update woke nothing where the serial order wakes";
+        endfor;
+      endif;
+      n4.pois := false;
+      for b : bank_t do
+        if p_touches(p3, b) then
+          n4.pois := n4.pois | n4.bad[b];
+        endif;
+      endfor;
+      n4.res := compute(n4, n4.v);
+      serialize(n4);
+      -- fault:wake_at_execute
+      -- Only a poisoned operation forwards its operand, and only a barrier
+      -- operation needs it at write-back.
+      if !n4.pois then
+        undefine n4.bad;
+        if !is_barrier(n4.kind) then
+          undefine n4.v;
         endif;
       endif;
     endif;
 
-    -- correct and forward
-    -- A held operation keeps loading every word that has a source, so it
-    -- never falls back to its own read once that source has written.
-    if p2.valid & (!stall | FIX_HELD_OPERAND_RELOAD) then
-      for w : word_t do
-        if p_touches(p2, w) then
-          s := s2_source(w, oldwb);
-          switch s
-          case SRC_S3:
-            if !(FIX_FP_INTERLOCK & is_fp(p3.kind)) then
-              forward(p3, w);
-            endif;
-          case SRC_S4:
-            if !(FIX_FP_INTERLOCK & is_fp(p4.kind)) then
-              forward(p4, w);
-            endif;
-          case SRC_WB:
-            p2.v[w] := oldwb.val[w];
-            p2.bad[w] := oldwb.pois[w];
-          case SRC_READ:
-          endswitch;
-        endif;
-      endfor;
-    endif;
-    if p2.valid & !stall then
-      p2.pois := false;
-      for w : word_t do
-        if p_touches(p2, w) then
-          p2.pois := p2.pois | p2.bad[w];
+    -- P2 corrects the read and takes the youngest older operation on each
+    -- word: two ahead from P4, three ahead from the write-back register.
+    n3 := p2;
+    if p2.valid then
+      for b : bank_t do
+        if p_touches(p2, b) then
+          if p_touches(p4, b) then
+            forward(n3, p4, b, false);
+          elsif p_touches(p5, b) then
+            forward(n3, p5, b, true);
+          endif;
         endif;
       endfor;
     endif;
 
-    -- bank read and plain accesses
-    clear_op(entered);
-    for b : word_t do
-      piped[b] := to_pipe(g[b]);
+    -- Grant stage: load the bank port registers and clear the granted words
+    -- in their heads.
+    clear_op(n1);
+    for b : bank_t do
+      undefine nbp[b];
+      nbp[b].valid := false;
     endfor;
-    for b : word_t do
+    if op != NONE then
+      n1.valid := true;
+      n1.src := op;
+      n1.kind := ooff[op].kind;
+      if is_wide(n1.kind) then
+        n1.word := 0;
+      else
+        n1.word := ooff[op].word;
+      endif;
+      switch op
+      case 0, 1:
+        n1.tk := q[op].tk;
+        clear_req(q[op]);
+      case 2:
+        undefine n1.tk;
+        undefine n1.cap;  -- fault:scrub_capture
+        undefine scrub;
+        scrub.valid := false;
+      else
+        n1.tk := upd.tk;
+        undefine upd;
+        upd.valid := false;
+      endswitch;
+    endif;
+    for b : bank_t do
       if g[b] != 0 then
-        if piped[b] then
-          if !entered.valid then
-            enter_s1(g[b], entered);
+        h := g[b] - 1;
+        for x : word_t do
+          if poff[h][x] & bank_of(x) = b then
+            w := x;
           endif;
+        endfor;
+        nbp[b].valid := true;
+        nbp[b].head := h;
+        nbp[b].word := w;
+        nbp[b].store := is_store(q[h].kind);
+        if nbp[b].store then
+          nbp[b].val := store_value(q[h].kind, w);
         else
-          plain_grant(g[b] - 1, b);
+          undefine nbp[b].val;
+        endif;
+        nbp[b].tk := q[h].tk;
+        q[h].done[w] := true;
+      endif;
+    endfor;
+    for hh : head_t do
+      if q[hh].valid then
+        if is_plain(q[hh].kind) then
+          if forall x : word_t do
+               !touches(q[hh].kind, q[hh].word, x) | q[hh].done[x]
+             endforall then
+            clear_req(q[hh]);
+          endif;
+        endif;
+      endif;
+      -- A head that retires is followed by its next entry in the same cycle.
+      if !q[hh].valid & n[hh].valid then
+        q[hh] := n[hh];
+        for x : word_t do
+          q[hh].done[x] := false;
+        endfor;
+        clear_req(n[hh]);
+      endif;
+    endfor;
+    -- The bulk head hands its count to a free update register.
+    if bulk.valid & !upd.valid then
+      upd := bulk;
+      undefine bulk;
+      bulk.valid := false;
+    endif;
+
+    -- Offer stage for the next cycle, from the heads and the flops of this
+    -- cycle.
+    for hh : head_t do
+      for x : word_t do
+        npoff[hh][x] := false;
+      endfor;
+      if q[hh].valid then
+        if is_plain(q[hh].kind) then
+          anyheld := false;
+          for x : word_t do
+            if touches(q[hh].kind, q[hh].word, x) & held(x) then
+              anyheld := true;
+            endif;
+          endfor;
+          for x : word_t do
+            -- A held word of a 64-bit access holds its partner.
+            npoff[hh][x] := touches(q[hh].kind, q[hh].word, x) & !q[hh].done[x]
+                            & !(anyheld & is_wide(q[hh].kind)) & !held(x);
+          endfor;
         endif;
       endif;
     endfor;
-    for i : queue_t do
-      if q[i].valid then
-        if is_plain(q[i].kind) then
-          plain_complete(i);
+    for s : src_t do
+      undefine nooff[s];
+      nooff[s].valid := false;
+      if src_valid(s) then
+        if !fp_wait(src_kind(s), src_word(s)) then
+          nooff[s].valid := true;
+          nooff[s].kind := src_kind(s);
+          nooff[s].word := src_word(s);
+          for t : src_t do
+            nooff[s].mask[t] := false;
+            if ooff[t].valid then
+              if overlap(ooff[t].kind, ooff[t].word, nooff[s].kind, src_word(s))
+                 & (is_fp(ooff[t].kind) | is_fp(nooff[s].kind)) then
+                nooff[s].mask[t] := true;  -- fault:fp_wait
+              endif;
+            endif;
+          endfor;
         endif;
       endif;
     endfor;
 
-    -- advance
-    p4 := p3;
-    if stall then
-      clear_op(p3);
-    else
-      p3 := p2;
-      p2 := entered;
+    -- The read decode of the last cycle's loads queues a scrub of a
+    -- corrected word, offered from the cycle after next.
+    if odec.valid then
+      request_scrub(odec.word);
     endif;
+
+    -- Commit the registers.
+    p5 := n5;
+    p4 := n4;
+    p3 := n3;
+    p2 := n2;
+    p1 := n1;
+    bp := nbp;
+    poff := npoff;
+    ooff := nooff;
   endrule;
 endruleset;
 
@@ -845,61 +970,72 @@ liveness "the pipeline drains"
 
 -- Scenarios that must be reached
 
-cover "an integer result is forwarded from S3"
-  p2.valid & p3.valid & !is_wide(p2.kind) & p_touches(p3, p2.word)
-  & !is_fp(p3.kind);
+cover "an integer result is taken one ahead at the execute input"
+  p3.valid & p4.valid & !is_fp(p3.kind) & !is_fp(p4.kind) & !p4.pois
+  & p_overlap(p3, p4);
 
-cover "an integer result is forwarded from S4"
-  p2.valid & p4.valid & !is_wide(p2.kind) & p_touches(p4, p2.word)
-  & !p_touches(p3, p2.word) & !is_fp(p4.kind);
+cover "an integer result is taken two ahead from P4"
+  p2.valid & p4.valid & !is_fp(p4.kind) & !p4.pois & p_overlap(p2, p4);
 
-cover "a 64-bit operation takes its words from S3 and S4"
-  p2.valid & p3.valid & p4.valid & is_wide(p2.kind)
-  & !is_wide(p3.kind) & !is_wide(p4.kind) & p3.word != p4.word;
+cover "a result is taken three ahead from the write-back register"
+  p2.valid & p5.valid & !p5.pois & p_overlap(p2, p5) & !p_overlap(p2, p4);
 
-cover "an operation waits on an FP add in S3"
-  p2.valid & p3.valid & is_fp(p3.kind)
-  & (is_wide(p2.kind) | p_touches(p3, p2.word));
+cover "an operation takes a rounded FP result three ahead"
+  p2.valid & p5.valid & is_fp(p5.kind) & !p5.pois & p_overlap(p2, p5);
 
-cover "an operation waits on an FP add in S4"
-  p2.valid & p4.valid & is_fp(p4.kind) & !p3.valid
-  & (is_wide(p2.kind) | p_touches(p4, p2.word));
+cover "an FP operation follows an integer one two ahead"
+  p2.valid & p4.valid & is_fp(p2.kind) & !is_fp(p4.kind) & p_overlap(p2, p4);
 
-cover "an operation takes the write-back register"
-  p2.valid & !p3.valid & !p4.valid
-  & exists w : word_t do wb.valid[w] & p_touches(p2, w) endexists;
+cover "a 64-bit operation takes its words from two operations"
+  p2.valid & is_wide(p2.kind) & p4.valid & p5.valid
+  & !is_wide(p4.kind) & !is_wide(p5.kind) & p4.word != p5.word;
+
+cover "an operation waits for an FP result"
+  exists s : src_t do
+    src_valid(s) & !ooff[s].valid & p2.valid & is_fp(p2.kind)
+    & overlap(src_kind(s), src_word(s), p2.kind, p2.word)
+  endexists;
 
 cover "poison is forwarded"
-  p2.valid & p3.valid & p3.pois
-  & exists w : word_t do p_touches(p2, w) & p_touches(p3, w) endexists;
+  p2.valid & p4.valid & p4.pois & p_overlap(p2, p4);
 
-cover "a plain access waits on the same-address hold"
-  exists i : queue_t do
-    q[i].valid & is_plain(q[i].kind)
-    & exists w : word_t do
-        q_touches(i, w) & (p_touches(p2, w) | p_touches(p3, w))
+cover "a plain access is held by an operation's offer register"
+  exists h : head_t do
+    q[h].valid & is_plain(q[h].kind)
+    & exists s : src_t do
+        exists w : word_t do
+          o_touches(ooff[s], w) & touches(q[h].kind, q[h].word, w)
+          & !q[h].done[w]
+        endexists
       endexists
   endexists;
+
+cover "a plain access on the write-back bank meets the reservation"
+  p4.valid & p_touches(p4, 0) & exists h : head_t do poff[h][2] endexists;
 
 cover "two 64-bit plain accesses meet on the pair"
   q[0].valid & q[1].valid & q[0].kind = K_ST64 & q[1].kind = K_LD64;
 
 cover "a scrub enters the pipeline"
-  p2.valid & p2.kind = K_SCRUB;
+  p1.valid & p1.src = 2;
 
 cover "a store meets a pending scrub"
-  scrub.valid & exists i : queue_t do
-    q[i].valid & q[i].kind = K_ST32
+  scrub.valid & exists h : head_t do
+    q[h].valid & q[h].kind = K_ST32 & q[h].word = scrub.word
   endexists;
 
 cover "a wait parks"
   parked > 0;
 
 cover "a phase flip wakes a parked wait"
-  p4.valid & p4.kind = K_ARRIVE & !p4.pois & p4.v[0] = 1 & parked > 0;
+  p5.valid & !p5.pois & (p5.kind = K_ARRIVE | p5.kind = K_BYTES)
+  & p5.v[0] = 1 & parked > 0;
 
 cover "poison wakes a parked wait"
-  p4.valid & is_barrier(p4.kind) & p4.pois & parked > 0;
+  p5.valid & is_barrier(p5.kind) & p5.pois & parked > 0;
 
-cover "a wait parks in the cycle an arrive flips the phase"
-  p4.valid & p4.kind = K_WAIT & p3.valid & p3.kind = K_ARRIVE;
+cover "a bulk update flips the phase"
+  p5.valid & !p5.pois & p5.kind = K_BYTES & p5.v[0] = 1;
+
+cover "the bulk head waits for its update register"
+  bulk.valid & upd.valid;

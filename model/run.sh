@@ -24,8 +24,8 @@ if ! command -v rumur >/dev/null 2>&1; then
   exit 1
 fi
 
-# Rules turned off one at a time: model, constant, text the run must report,
-# extra rumur options
+# Rules of the message model turned off one at a time: model, constant, text
+# the run must report, extra rumur options
 variants=$(
   cat <<'EOF'
 imd_msg|FIX_POISON_WAKE|liveness property "every parked wait is woken" violated|--deadlock-detection off
@@ -36,14 +36,21 @@ imd_msg|FIX_BULK_ACK_ORDER|bulk acknowledgment sent before every flit of the cop
 imd_msg|FIX_BYTES_AFTER_WRITE|barrier phase completed with bytes pending|
 imd_msg|FIX_BULK_READ_LOCAL|barrier wait returned and the line does not hold the copy data|
 imd_msg|FIX_EXIT_DRAIN|block exited with an inbound request in the network|
-imd_atomic_pipe|FIX_FP_INTERLOCK|atomic returned a value other than the serial order gives|
-imd_atomic_pipe|FIX_HELD_OPERAND_RELOAD|atomic returned a value other than the serial order gives|
-imd_atomic_pipe|FIX_POISON_FORWARD|poison differs from the serial order|
-imd_atomic_pipe|FIX_POISON_PER_WORD|poison differs from the serial order|
-imd_atomic_pipe|FIX_SAME_ADDR_HOLD|load returned a value other than the serial order gives|
-imd_atomic_pipe|FIX_PAIR_GRANT|64-bit load returned a torn pair|
-imd_atomic_pipe|FIX_SCRUB_RMW|memory matches the serial order when the pipeline is idle|
-imd_atomic_pipe|FIX_PARK_AT_WRITEBACK|barrier update woke a different number of waits than the serial order|
+EOF
+)
+
+# Faults of the pipeline model, each applied to a copy of the model by sed on
+# the lines marked with its "fault:" comment: model, name, sed script, text
+# the run must report, extra rumur options. The model itself has no switch.
+faults=$(
+  cat <<'EOF'
+imd_atomic_pipe|hold_no_offer|s/(exists s : src_t do o_touches(ooff\[s\], w) endexists)  -- fault:hold_offer/false/|atomic returned a value other than the serial order gives|
+imd_atomic_pipe|scrub_captured|s/res\[p.word\] := old\[p.word\];  -- fault:scrub_rmw/res[p.word] := p.cap;/;s/undefine scrub.cap;  -- fault:scrub_capture/scrub.cap := mem[w].val;/;s/undefine n1.cap;  -- fault:scrub_capture/n1.cap := scrub.cap;/|memory matches the serial order when the pipeline is idle|
+imd_atomic_pipe|reserve_from_execute|s/return p_touches(p4, b);  -- fault:reserve/return p_touches(p3, b);/;/^startstate "[fsb]/,/^end;/d|the write-back and a bank port drove one macro|
+imd_atomic_pipe|no_fp_wait|s/return p1.valid .*-- fault:fp_wait/return false;/;s/nooff\[s\].mask\[t\] := true;  -- fault:fp_wait/nooff[s].mask[t] := false;/|atomic returned a value other than the serial order gives|
+imd_atomic_pipe|no_poison_forward|s/if src.pois then  -- fault:poison_forward/if false then/|poison differs from the serial order|
+imd_atomic_pipe|poison_whole_op|s/p.bad\[w\] := src.bad\[w\];  -- fault:poison_per_word/p.bad[w] := true;/|poison differs from the serial order|
+imd_atomic_pipe|wake_at_execute|s/wake_parked(p5.expwake);  -- fault:park_at_writeback/parked := 0;/;s/-- fault:wake_at_execute/if n4.kind != K_WAIT \& is_barrier(n4.kind) \& !n4.pois \& n4.v[0] = 1 then wake_parked(n4.expwake); endif;/|barrier update woke a different number of waits than the serial order|
 EOF
 )
 
@@ -102,21 +109,32 @@ tally() {
   fi
 }
 
-# Check both models as designed
-echo "model: checking the models with every rule in force"
-for name in imd_msg imd_atomic_pipe; do
-  check "$name" "$model_dir/$name.m" pass 2
-  tally $?
-done
-
-# Check each rule by turning it off, two runs at a time
+# Check both models as designed, side by side
 run_variant() {
   check "$@"
   echo $? >"$build/$1.rc"
 }
 
-echo "model: checking that each rule is needed"
+echo "model: checking the models with every rule in force"
 names=()
+for name in imd_msg imd_atomic_pipe; do
+  rm -f "$build/$name.rc"
+  run_variant "$name" "$model_dir/$name.m" pass 2 &
+  names+=("$name")
+done
+wait
+
+# Check each rule by turning it off or applying its fault, two runs at a time
+echo "model: checking that each rule is needed"
+start_variant() {
+  while [ "$(jobs -rp | wc -l)" -ge 2 ]; do
+    wait -n
+  done
+  rm -f "$build/$1.rc"
+  run_variant "$@" &
+  names+=("$1")
+}
+
 while IFS='|' read -r model constant expect options; do
   [ -n "$model" ] || continue
   name=${model}_no_${constant#FIX_}
@@ -128,14 +146,23 @@ while IFS='|' read -r model constant expect options; do
     tally 1
     continue
   fi
-  while [ "$(jobs -rp | wc -l)" -ge 2 ]; do
-    wait -n
-  done
-  rm -f "$build/$name.rc"
   # shellcheck disable=SC2086
-  run_variant "$name" "$source" "$expect" 1 $options &
-  names+=("$name")
+  start_variant "$name" "$source" "$expect" 1 $options
 done <<<"$variants"
+
+while IFS='|' read -r model fault script expect options; do
+  [ -n "$model" ] || continue
+  name=${model}_${fault}
+  source=$build/$name.m
+  sed "$script" "$model_dir/$model.m" >"$source"
+  if cmp -s "$source" "$model_dir/$model.m"; then
+    echo "  $name: FAIL, the fault changed nothing"
+    tally 1
+    continue
+  fi
+  # shellcheck disable=SC2086
+  start_variant "$name" "$source" "$expect" 1 $options
+done <<<"$faults"
 wait
 
 for name in "${names[@]}"; do
