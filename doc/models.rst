@@ -225,8 +225,8 @@ the corrected read, and the P3 input then replaces a word that the P4
 operation also touches. An FP operation takes nothing at the P3 input,
 because its alignment in P2 needs the final operand.
 
-*FP waits* (fault ``no_fp_wait``, design review 15 and 17). Both are decided
-from flops.
+*FP waits* (faults ``fp_wait_no_p1`` and ``fp_wait_no_mask``, design review
+15 and 17). Both are decided from flops.
 
 #. An operation is not offered while an FP operation on one of its words is
    in P1, that is, was granted in the cycle before.
@@ -241,7 +241,11 @@ So an operation behind an FP operation on its word is granted three cycles
 after it at the earliest (it waits two cycles) and takes the rounded result
 from P5. An FP operation behind an integer operation is granted two cycles
 after it at the earliest (one cycle of wait) and takes the result in P2. An
-integer operation behind an integer operation never waits.
+integer operation behind an integer operation never waits. The plan says only
+that a dependent operation waits. The mask is what the offer stage adds: an
+offer decided from flops cannot see an operation granted in the same cycle,
+and without the mask an operation offered beside one it depends on is granted
+right behind it.
 
 *Same-address hold* (fault ``hold_no_offer``, design review 18). A plain
 access to word w is not offered in the next cycle while w is touched by any
@@ -391,21 +395,20 @@ Results
 
 Measured with ``make model`` on a shared development machine (Intel Xeon,
 rumur 2025.02.02, two verifier threads per model, the two models side by
-side). The times include generating and compiling the verifier, and they vary
-with the load on the machine. The message model was measured over three runs
-before the pipeline model changed.
+side), over two runs. The times include generating and compiling the
+verifier, and they vary with the load on the machine.
 
 =============================  ===========  ==========  ===========  ==========
 Run                            State size   States      Time         Result
 =============================  ===========  ==========  ===========  ==========
-Message model                  842 bits     569,179     45 to 65 s   No error
-Pipeline model                 442 bits     591,539     93 s         No error
+Message model                  842 bits     569,179     50 to 64 s   No error
+Pipeline model                 442 bits     591,539     93 to 112 s  No error
 =============================  ===========  ==========  ===========  ==========
 
 Every run with one rule turned off or its fault applied failed as expected,
-within 40 seconds each except the run without the poison wake, which explores
-every state to show the liveness failure and takes up to 110 seconds. The
-whole target takes four and a half minutes.
+within 45 seconds each except the run without the poison wake, which explores
+every state to show the liveness failure and takes up to 100 seconds. The
+whole target takes four and a half to five minutes.
 
 Test cases from counterexamples
 -------------------------------
@@ -437,9 +440,9 @@ Test                           Unit     Stimulus                                
                                         multicast to ranks 1 and 2 has not begun      with exited rank. Rank 1's share of the copy
                                                                                       is written whole or fails whole with one
                                                                                       acknowledgment, and rank 2 gets its data
-``pipe_fp_then_int``           Atomic   FP add on a word, then an integer add on it   The integer add is granted three cycles
-                                        offered the next cycle                        after the FP add, returns the rounded FP
-                                                                                      result, and the word ends one higher
+``pipe_fp_then_int``           Atomic   FP add and integer add on one word offered    The integer add is granted three cycles
+                                        in one cycle from two heads, the FP add       after the FP add, returns the rounded FP
+                                        granted first                                 result, and the word ends one higher
 ``pipe_held_operand``          Atomic   Integer add on the low word, FP add on the    The 64-bit add returns both updated words,
                                         high word and a 64-bit add on the pair in     and memory holds its result
                                         three consecutive cycles
@@ -461,8 +464,9 @@ Test                           Unit     Stimulus                                
 ``pipe_cas_store_same_cycle``  Target   Word at 0. A remote CAS of 0 to 3 and a       The CAS returns 0 and the word ends 2, or
                                         local store of 2 reach their heads in one     the CAS returns 2 and fails. A CAS that
                                         cycle, and the CAS wins the bank (review 18)  returns 0 with the word at 3 lost the store
-``pipe_int_then_fp``           Atomic   Integer add on a word, then an FP add on it   The FP add is granted one cycle later and
-                                        offered the next cycle                        adds to the integer result
+``pipe_int_then_fp``           Atomic   Integer add and FP add on one word offered    The FP add is granted two cycles after the
+                                        in one cycle from two heads, the integer add  integer add and adds to its result
+                                        granted first
 ``pipe_scrub_then_store``      Target   Single-bit error on a word, a load of it,     The word ends with the stored value and good
                                         and a store to it granted two cycles after    ECC
                                         the load, on each queue (review 19)

@@ -47,7 +47,8 @@ faults=$(
 imd_atomic_pipe|hold_no_offer|s/(exists s : src_t do o_touches(ooff\[s\], w) endexists)  -- fault:hold_offer/false/|atomic returned a value other than the serial order gives|
 imd_atomic_pipe|scrub_captured|s/res\[p.word\] := old\[p.word\];  -- fault:scrub_rmw/res[p.word] := p.cap;/;s/undefine scrub.cap;  -- fault:scrub_capture/scrub.cap := mem[w].val;/;s/undefine n1.cap;  -- fault:scrub_capture/n1.cap := scrub.cap;/|memory matches the serial order when the pipeline is idle|
 imd_atomic_pipe|reserve_from_execute|s/return p_touches(p4, b);  -- fault:reserve/return p_touches(p3, b);/;/^startstate "[fsb]/,/^end;/d|the write-back and a bank port drove one macro|
-imd_atomic_pipe|no_fp_wait|s/return p1.valid .*-- fault:fp_wait/return false;/;s/nooff\[s\].mask\[t\] := true;  -- fault:fp_wait/nooff[s].mask[t] := false;/|atomic returned a value other than the serial order gives|
+imd_atomic_pipe|fp_wait_no_p1|s/return p1.valid .*-- fault:fp_wait/return false;/|atomic returned a value other than the serial order gives|
+imd_atomic_pipe|fp_wait_no_mask|s/nooff\[s\].mask\[t\] := true;  -- fault:fp_wait/nooff[s].mask[t] := false;/|atomic returned a value other than the serial order gives|
 imd_atomic_pipe|no_poison_forward|s/if src.pois then  -- fault:poison_forward/if false then/|poison differs from the serial order|
 imd_atomic_pipe|poison_whole_op|s/p.bad\[w\] := src.bad\[w\];  -- fault:poison_per_word/p.bad[w] := true;/|poison differs from the serial order|
 imd_atomic_pipe|wake_at_execute|s/wake_parked(p5.expwake);  -- fault:park_at_writeback/parked := 0;/;s/-- fault:wake_at_execute/if n4.kind != K_WAIT \& is_barrier(n4.kind) \& !n4.pois \& n4.v[0] = 1 then wake_parked(n4.expwake); endif;/|barrier update woke a different number of waits than the serial order|
