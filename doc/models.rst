@@ -111,9 +111,9 @@ well as one that fails at an exited target.
 Pipeline model
 --------------
 
-The model follows the target's bank path as the plan for 533 MHz builds it:
+The model follows the target's bank path cycle by cycle:
 three registered stages in front of the banks and a five-stage atomic
-pipeline, cycle by cycle. It holds one target with three words: an aligned
+pipeline. It holds one target with three words: an aligned
 8-byte pair in banks 0 and 1 (words 0 and 1) and a word in another row of
 bank 0 (word 2). Requests enter behind a remote (ordered) head and a local
 head, each with one entry behind it, so that a head that retires is followed
@@ -241,8 +241,7 @@ So an operation behind an FP operation on its word is granted three cycles
 after it at the earliest (it waits two cycles) and takes the rounded result
 from P5. An FP operation behind an integer operation is granted two cycles
 after it at the earliest (one cycle of wait) and takes the result in P2. An
-integer operation behind an integer operation never waits. The plan says only
-that a dependent operation waits. The mask is what the offer stage adds: an
+integer operation behind an integer operation never waits. The mask is what the offer stage adds: an
 offer decided from flops cannot see an operation granted in the same cycle,
 and without the mask an operation offered beside one it depends on is granted
 right behind it.
@@ -260,8 +259,8 @@ cycles later, after P5's write. A held word of a 64-bit plain access holds its
 partner. The P3 and P4 compares are not needed for correctness, because the
 reservation keeps a plain access off the bank in the cycle the operation is in
 P4. A copy without them also passes (591,000 states), and a load behind an
-atomic then returns one cycle earlier. The plan keeps them, and the RTL may
-drop them.
+atomic then returns one cycle earlier. Whether the RTL keeps them is stated in
+the target document.
 
 *Write-back reservation* (fault ``reserve_from_execute``, design review 20).
 In cycle t the arbiter grants no bank, to a plain access or to an operation's
