@@ -78,7 +78,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Macro halos, wider where many small macros need hold buffers beside their data pins
+# Macro halos, wider where many small macros need hold buffers beside their data pins. Every
+# router input bit that is written into an input buffer macro needs one, because the macro's
+# 50 ps hold exceeds the 40 ps minimum input delay.
 UNIT_HALO_default := 2 2
 UNIT_HALO_rsp_router := 4 4
 UNIT_HALO_req_router := 4 4
@@ -104,8 +106,8 @@ UNIT_UTILIZATION_target_rsp_own := 30
 UNIT_UTILIZATION_target_arb := 10
 UNIT_UTILIZATION_target_merge := 4
 UNIT_UTILIZATION_atomic := 25
-UNIT_UTILIZATION_rsp_router := 30
-UNIT_UTILIZATION_req_router := 30
+UNIT_UTILIZATION_rsp_router := 20
+UNIT_UTILIZATION_req_router := 20
 
 # The target banks hold 32 bank macros of 20 by 167 um and 4,250 port bits. The macro placer
 # packed them with only the halos between them, which left no rows beside the macro pins for the
