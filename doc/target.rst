@@ -650,6 +650,37 @@ results with the host's floating-point arithmetic through DPI-C.
    * - ``reset_mid_traffic``
      - Reset during traffic, then zero memory and the first access after
        the sweep
+   * - ``pipe_cas_local_store``
+     - A remote CAS and a local-port store to one word, presented at
+       their ports in the same cycle and up to 2 cycles apart either way,
+       with a compare that matches the old value, the stored value or
+       neither, and a full or partial store. The CAS's old value and the
+       word that remains must both come from one serial order of the two
+   * - ``pipe_correct_then_store``
+     - A load corrects a single-bit error in a word and a store to the
+       word follows at once or up to 2 cycles later, on the ordered
+       queue, as own-rank flits, on the local port and across the local
+       queue. Reads on every path return the stored data, and no error is
+       reported for the word after the load's own report
+   * - ``pipe_atomic_then_writes``
+     - An atomic (integer and floating-point, 32 and 64 bits, remote and
+       own-rank) followed by plain writes to other rows of its bank in
+       every cycle for at least ten cycles, and in a second variant a
+       write to the atomic's word 1 to 8 cycles after it. Every write
+       lands, and the atomic's word ends with its result or the later
+       write
+   * - ``pipe_pools_full``
+     - Ordered, own-rank, copy-acknowledgment and local response pools
+       filled to two below, one below and exactly their size with
+       ``rsp_ready_i`` and ``lmem_rsp_ready_i`` low, then one more
+       request on every queue in the same cycle and more behind it.
+       Once backpressure lifts, at once or at random, every flit, warp
+       and copy gets exactly one response with the model's data
+   * - ``pipe_warp_partial``
+     - Local warps with one lane per bank in shuffled lane order, reads
+       and writes, while ordered and bulk flits take the low half of the
+       banks at a remote share of 16/16. The warps must take longer than
+       alone, and every lane returns its own word's data in lane order
 
 Measured results
 ================

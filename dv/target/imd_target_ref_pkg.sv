@@ -150,6 +150,43 @@ package imd_target_ref_pkg;
     end
   endfunction
 
+  // The two serial orders of a 32-bit CAS and a store to one word, with the CAS's old value and
+  // the word after both. The memory image is left as it was.
+  function automatic void cas_store_orders(int word, bit [31:0] compare, bit [31:0] swap,
+                                           bit [3:0] byte_en, bit [31:0] data,
+                                           output bit [31:0] old_first, output bit [31:0] final_first,
+                                           output bit [31:0] old_second,
+                                           output bit [31:0] final_second);
+    bit [31:0] saved_word;
+    ecc_e      saved_ecc;
+    int        saved_corrected;
+    int        saved_uncorrectable;
+    bit [63:0] old;
+    bit        poison;
+    saved_word = memory[word];
+    saved_ecc = ecc[word];
+    saved_corrected = corrected_reads;
+    saved_uncorrectable = uncorrectable_reads;
+
+    // CAS first, then the store
+    atomic_lane(word, AmoCas, 1'b0, {32'h0, compare}, {32'h0, swap}, old, poison);
+    write_word(word, byte_en, data, poison);
+    old_first = old[31:0];
+    final_first = memory[word];
+    memory[word] = saved_word;
+    ecc[word] = saved_ecc;
+
+    // Store first, then the CAS
+    write_word(word, byte_en, data, poison);
+    atomic_lane(word, AmoCas, 1'b0, {32'h0, compare}, {32'h0, swap}, old, poison);
+    old_second = old[31:0];
+    final_second = memory[word];
+    memory[word] = saved_word;
+    ecc[word] = saved_ecc;
+    corrected_reads = saved_corrected;
+    uncorrectable_reads = saved_uncorrectable;
+  endfunction
+
   // Transaction barriers: bytes in bits 31:0, pending arrivals in 47:32, arrival count in 62:48,
   // phase in 63, at an 8-byte aligned word pair
   bit parked[Warps];

@@ -391,6 +391,27 @@ module imd_target_tb;
     end
   end
 
+  // Port probes: the cycle in which a request was first presented at its port
+  int net_present_cycle[Tags];
+  int lmem_present_cycle;
+  int own_present_cycle;
+  bit lmem_waiting;
+  bit own_waiting;
+
+  always @(posedge clk) begin
+    if (net_valid && net_channel == 1'(ChannelOrdered)) begin
+      net_present_cycle[net_flit.tag] <= cycle;
+    end
+    if (lmem_req_valid && !lmem_waiting) begin
+      lmem_present_cycle <= cycle;
+    end
+    if (own_valid && !own_waiting) begin
+      own_present_cycle <= cycle;
+    end
+    lmem_waiting <= lmem_req_valid && !lmem_req_ready;
+    own_waiting  <= own_valid && !own_ready;
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Pipeline probes: they record when things happened, never what a result must be
 

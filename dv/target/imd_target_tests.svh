@@ -2154,6 +2154,509 @@ task automatic test_local_write_done();
   end_test();
 endtask
 
+// ---------------------------------------------------------------------------------------------
+// Cases of the registered bank pipeline, checked at the ports
+
+localparam int CasBase = 2100;
+localparam int CorrectBase = 2140;
+localparam int WritesBase = 2200;
+localparam int PartialBase = 2400;
+localparam int PartialRemoteBase = 2600;
+
+// Present two requests so that the second reaches its port a given number of cycles after the
+// first. The drivers sample their queues on the falling edge, so both are queued just after one.
+task automatic present_after(int cycles);
+  repeat (cycles) @(negedge clk);
+  #0.2;
+endtask
+
+// A remote CAS and a local store to one word at offsets of -2 to +2 cycles
+task automatic test_pipe_cas_local_store();
+  int cas_first;
+  int store_first;
+  int round;
+  begin_test("pipe_cas_local_store");
+  start_traffic();
+  net_gap_percent = 0;
+  local_gap_percent = 0;
+  cas_first = 0;
+  store_first = 0;
+  round = 0;
+  for (int compare = 0; compare < 3; compare++) begin
+    for (int partial = 0; partial < 2; partial++) begin
+      for (int offset = -2; offset <= 2; offset++) begin
+        int                word;
+        int                tag;
+        int                seen_offset;
+        bit [        31:0] initial_value;
+        bit [        31:0] store_value;
+        bit [        31:0] swap_value;
+        bit [        31:0] compare_value;
+        bit [        31:0] after_store;
+        bit [         3:0] byte_en;
+        bit [        31:0] old_first;
+        bit [        31:0] final_first;
+        bit [        31:0] old_second;
+        bit [        31:0] final_second;
+        bit [        31:0] seen_old;
+        bit [        31:0] seen_final;
+        bit [FlitBits-1:0] data;
+        word = (CasBase + round) * FlitWords + round % FlitWords;
+        initial_value = 32'h0a0a_0000 + 32'(round);
+        store_value = 32'h0b0b_0000 + 32'(round << 8);
+        swap_value = 32'h0c0c_0000 + 32'(round);
+        byte_en = partial ? 4'h3 : 4'hf;
+        set_word(word, initial_value);
+
+        // The compare matches the old value, the stored value, or neither
+        after_store = initial_value;
+        for (int index = 0; index < 4; index++) begin
+          if (byte_en[index]) begin
+            after_store[8*index+:8] = store_value[8*index+:8];
+          end
+        end
+        case (compare)
+          0: compare_value = initial_value;
+          1: compare_value = after_store;
+          default: compare_value = 32'hdead_0000 + 32'(round);
+        endcase
+        cas_store_orders(word, compare_value, swap_value, byte_en, store_value, old_first,
+                         final_first, old_second, final_second);
+
+        // Queue the two so that the CAS reaches the network port offset cycles after the store
+        data = random_data();
+        data[32*(word%4)+:32] = compare_value;
+        data[128+32*(word%4)+:32] = swap_value;
+        @(negedge clk);
+        #0.2;
+        if (offset >= 0) begin
+          local_warp(1'b1, 32'h1, {Lanes{WordOffsetW'(word)}}, {Lanes{byte_en}},
+                     {Lanes{store_value}});
+          present_after(offset);
+          atomic(StreamOrdered, remote_source(), word / FlitWords, AmoCas, 1'b0,
+                 8'(1 << (word % FlitWords)), data, 1'b1, tag);
+        end else begin
+          atomic(StreamOrdered, remote_source(), word / FlitWords, AmoCas, 1'b0,
+                 8'(1 << (word % FlitWords)), data, 1'b1, tag);
+          present_after(-offset);
+          local_warp(1'b1, 32'h1, {Lanes{WordOffsetW'(word)}}, {Lanes{byte_en}},
+                     {Lanes{store_value}});
+        end
+        drain();
+        seen_offset = net_present_cycle[tag] - lmem_present_cycle;
+        if (seen_offset != offset) begin
+          fail($sformatf("the CAS reached its port %0d cycles after the store, intended %0d",
+                         seen_offset, offset));
+        end
+
+        // Read the word back and match the pair against the two serial orders
+        local_captured.delete();
+        local_warp(1'b0, 32'h1, {Lanes{WordOffsetW'(word)}}, '0, '0, 1'b1);
+        drain();
+        seen_old = captured[tag].data[32*(word%FlitWords)+:32];
+        seen_final = '0;
+        if (local_captured.size() == 0) begin
+          fail("no local response for the read of the word");
+        end else begin
+          seen_final = local_captured[0].data[0];
+        end
+        local_captured.delete();
+        $display("  compare %0d, byte enables %h, CAS %0d cycles after the store: old %h, word %h",
+                 compare, byte_en, offset, seen_old, seen_final);
+        if (seen_old == old_first && seen_final == final_first) begin
+          cas_first++;
+        end else if (seen_old == old_second && seen_final == final_second) begin
+          store_first++;
+        end else begin
+          fail($sformatf(
+               "CAS saw %h and the word ends %h, which is no serial order: CAS first gives %h and %h, store first %h and %h",
+               seen_old, seen_final, old_first, final_first, old_second, final_second));
+        end
+        if (captured[tag].poison != '0) begin
+          fail("the CAS returned poison");
+        end
+        memory[word] = seen_final;
+        round++;
+      end
+    end
+  end
+  $display("  %0d rounds in the order CAS then store, %0d store then CAS", cas_first, store_first);
+  end_test();
+endtask
+
+// A load corrects word w and a store to w follows at once, on each queue
+task automatic test_pipe_correct_then_store();
+  stream_e loads [$];
+  stream_e stores[$];
+  bit      locals[$];
+  int      round;
+  begin_test("pipe_correct_then_store");
+  start_traffic();
+  net_gap_percent = 0;
+  local_gap_percent = 0;
+  err_log.delete();
+  round = 0;
+  // Pairs of load queue and store queue: ordered, own rank, local port, and across the local queue
+  for (int pair = 0; pair < 5; pair++) begin
+    for (int gap = 0; gap < 4; gap++) begin
+      int        sector;
+      int        word;
+      int        source;
+      int        reports;
+      bit [31:0] value;
+      bit [31:0] stored;
+      bit [ 3:0] byte_en;
+      string     load_port;
+      string     store_port;
+      sector = CorrectBase + round;
+      word = sector * FlitWords + (round * 3) % FlitWords;
+      value = 32'h0e0e_0000 + 32'(round);
+      stored = 32'h0f0f_0000 + 32'(round << 4);
+      byte_en = (gap == 3) ? 4'h6 : 4'hf;
+      source = remote_source();
+      inject_on_word(word, 1'b0, value);
+      err_log.delete();
+      @(negedge clk);
+      #0.2;
+
+      // Load on its queue
+      case (pair)
+        0: begin
+          load_port = "ordered";
+          load(StreamOrdered, source, sector, '1);
+        end
+        1, 3: begin
+          load_port = "own-rank";
+          load(StreamOwn, NodeId, sector, '1);
+        end
+        default: begin
+          load_port = "local";
+          local_warp(1'b0, 32'h1, {Lanes{WordOffsetW'(word)}}, '0, '0);
+        end
+      endcase
+      if (gap < 3) begin
+        present_after(gap);
+      end
+
+      // Store to the same word right behind it
+      case (pair)
+        0: begin
+          store_port = "ordered";
+          store(StreamOrdered, source, sector, 32'(byte_en) << (4 * (word % FlitWords)),
+                word_data(word, stored));
+        end
+        1, 4: begin
+          store_port = "own-rank";
+          store(StreamOwn, NodeId, sector, 32'(byte_en) << (4 * (word % FlitWords)),
+                word_data(word, stored));
+        end
+        default: begin
+          store_port = "local";
+          local_warp(1'b1, 32'h1, {Lanes{WordOffsetW'(word)}}, {Lanes{byte_en}}, {Lanes{stored}});
+        end
+      endcase
+      drain();
+      reports = count_errors(ErrCorrected, word * 4);
+
+      // Read the word on every path, twice, with idle cycles between
+      for (int pass = 0; pass < 2; pass++) begin
+        load(StreamOrdered, remote_source(), sector, '1);
+        load(StreamOwn, NodeId, sector, '1);
+        local_check_words(word, 1);
+        drain();
+        repeat (20) @(negedge clk);
+      end
+      $display("  %s load, %s store %0d cycles later, byte enables %h: word %h, %0d report(s)",
+               load_port, store_port, gap < 3 ? gap : 0, byte_en, memory[word], reports);
+      // A merge reads the word, so it may meet the error again before the scrub
+      if (Cfg.ecc && (reports == 0 || (byte_en == 4'hf && reports != 1))) begin
+        fail($sformatf("word %0d: %0d corrected reports for one single-bit error", word, reports));
+      end
+      if (!Cfg.ecc && reports != 0) begin
+        fail("a corrected error was reported without ECC");
+      end
+      if (count_errors(ErrCorrected, word * 4) != reports) begin
+        fail($sformatf("word %0d: a read after the store found an error again", word));
+      end
+      if (count_errors(ErrUncorrected, word * 4) != 0) begin
+        fail($sformatf("word %0d: an uncorrectable error after a single-bit one", word));
+      end
+      round++;
+    end
+  end
+  end_test();
+endtask
+
+// An atomic on word w, then plain writes on w's bank in every following cycle
+task automatic test_pipe_atomic_then_writes();
+  amo_e functions[$];
+  int   round;
+  begin_test("pipe_atomic_then_writes");
+  start_traffic();
+  net_gap_percent = 0;
+  local_gap_percent = 0;
+  functions = '{AmoAdd, AmoExch, AmoCas, AmoXor};
+  if (Cfg.fpamo) begin
+    functions.push_back(AmoFAdd);
+  end
+  round = 0;
+  foreach (functions[index]) begin
+    for (int wide = 0; wide < 2; wide++) begin
+      for (int own = 0; own < 2; own++) begin
+        for (int onto = 0; onto < 2; onto++) begin
+          int                              word;
+          int                              tag;
+          int                              hit;
+          int                              lanes;
+          bit [        63:0]               initial_value;
+          bit [FlitBits-1:0]               data;
+          bit [   Lanes-1:0][WordOffsetW-1:0] words;
+          bit [   Lanes-1:0][           31:0] values;
+          bit [   Lanes-1:0]               active;
+          if (wide && amo_is_fp(functions[index])) begin
+            continue;
+          end
+          // w moves over the banks, and its bank's other rows take the plain writes
+          word = WritesBase * FlitWords + (2 * round) % Banks;
+          hit = 1 + round % 8;
+          lanes = 10;
+          initial_value = {32'h0000_1000 + 32'(round), FpOneHalf};
+          set_word(word, initial_value[31:0]);
+          set_word(word + 1, initial_value[63:32]);
+          data = random_data();
+          data[32*(word%FlitWords)+:64] = {32'h0000_0002, FpQuarter};
+          if (functions[index] == AmoCas) begin
+            data[32*(word%4)+:64] = wide ? initial_value : {32'h0, initial_value[31:0]};
+          end
+
+          // The atomic, then one ordered store per cycle on other rows of the bank, in the second
+          // variant of an ordered atomic the store at hit going to w itself
+          @(negedge clk);
+          #0.2;
+          atomic(own ? StreamOwn : StreamOrdered, own ? NodeId : remote_source(), word / FlitWords,
+                 functions[index], 1'(wide), 8'(1 << (word % FlitWords)), data, 1'b0, tag);
+          for (int step = 1; step <= lanes; step++) begin
+            int target;
+            target = (!own && onto && step == hit) ? word : word + Banks * step;
+            store(StreamOrdered, remote_source(), target / FlitWords,
+                  32'hf << (4 * (target % FlitWords)), word_data(target, $urandom()));
+          end
+
+          // A local warp on other rows of the bank, one wave per lane, and in the own-rank
+          // variant the lane at hit on w
+          active = '0;
+          words = '0;
+          for (int lane = 0; lane < lanes; lane++) begin
+            active[lane] = 1'b1;
+            words[lane] = WordOffsetW'(word + Banks * (lanes + 1 + lane));
+            values[lane] = $urandom();
+          end
+          if (own && onto) begin
+            words[hit-1] = WordOffsetW'(word);
+          end
+          local_warp(1'b1, active, words, {Lanes{4'hf}}, values);
+          drain();
+
+          // Every written word, and w with the atomic's result or the later write
+          local_check_words(word, 2);
+          for (int step = 1; step <= 2 * lanes + 1; step++) begin
+            local_check_words(word + Banks * step, 1);
+          end
+          drain();
+          $display("  %s%s from the %s queue, writes %s: w holds %h", functions[index].name(),
+                   wide ? " (64-bit)" : "", own ? "own-rank" : "ordered",
+                   onto ? $sformatf("onto w at step %0d", hit) : "on other rows", memory[word]);
+          round++;
+        end
+      end
+    end
+  end
+  end_test();
+endtask
+
+// Every response pool one slot from full, all heads offering, then backpressure lifted
+task automatic test_pipe_pools_full();
+  int pools[4];
+  pools[0] = imd_target_pkg::RspSlots;
+  pools[1] = imd_target_pkg::RspSlots;
+  pools[2] = imd_target_pkg::AckDepth;
+  pools[3] = imd_target_pkg::LocalSlots;
+  begin_test("pipe_pools_full");
+  // Fill to two below, one below and exactly the size of each pool, then once more with random
+  // backpressure on both responses
+  for (int round = 0; round < 4; round++) begin
+    int fill[4];
+    int source;
+    int responses_before;
+    int credited_before;
+    int warps;
+    int flits;
+    int copies;
+    reset_target();
+    wait_sweep();
+    start_traffic();
+    net_gap_percent = 0;
+    local_gap_percent = 0;
+    rsp_ready_percent = 0;
+    lmem_ready_percent = 0;
+    repeat (2) @(negedge clk);
+    for (int pool = 0; pool < 4; pool++) begin
+      fill[pool] = pools[pool] - 2 + (round < 3 ? round : 1);
+    end
+    source = remote_source();
+    responses_before = local_responses;
+    credited_before = flits_credited[ChannelOrdered] + flits_credited[ChannelBulk];
+    warps = 0;
+    flits = 0;
+    copies = 0;
+
+    // Fill each pool: ordered loads, own-rank loads, last flits of copies, local reads
+    for (int index = 0; index < fill[0]; index++) begin
+      load(StreamOrdered, remote_source(), region_sector(OrderedBase), '1);
+      flits++;
+    end
+    for (int index = 0; index < fill[1]; index++) begin
+      load(StreamOwn, NodeId, region_sector(LocalBase), '1);
+      flits++;
+    end
+    for (int index = 0; index < fill[2]; index++) begin
+      bulk(source, copies, region_sector(BulkBase), '1, random_data(), 1'b1);
+      copies++;
+    end
+    for (int index = 0; index < fill[3]; index++) begin
+      local_warp(1'b0, '1, random_words(LocalBase, RegionSectors), '0, '0);
+      warps++;
+    end
+    repeat (60) @(negedge clk);
+    #0.2;
+
+    // One more request on every head in the same cycle, and more behind each
+    for (int index = 0; index < 3; index++) begin
+      load(StreamOrdered, remote_source(), region_sector(OrderedBase), '1);
+      bulk(source, copies, region_sector(BulkBase), '1, random_data(), 1'b1);
+      copies++;
+      local_warp(1'b0, '1, random_words(LocalBase, RegionSectors), '0, '0);
+      load(StreamOwn, NodeId, region_sector(LocalBase), '1);
+      store(StreamOwn, NodeId, region_sector(LocalBase), '1, random_data());
+      flits += 3;
+      warps++;
+    end
+    repeat (100) @(negedge clk);
+    $display("  round %0d: pools %0d %0d %0d %0d filled to %0d %0d %0d %0d, %0d remote credits back while held",
+             round, pools[0], pools[1], pools[2], pools[3], fill[0], fill[1], fill[2], fill[3],
+             flits_credited[ChannelOrdered] + flits_credited[ChannelBulk] - credited_before);
+
+    // Lift the backpressure: every flit, copy and warp gets exactly one response
+    rsp_ready_percent = (round == 3) ? 30 : 100;
+    lmem_ready_percent = (round == 3) ? 30 : 100;
+    drain(40000);
+    if (local_responses - responses_before != warps) begin
+      fail($sformatf("%0d local responses for %0d warps", local_responses - responses_before,
+                     warps));
+    end
+    for (int copy = 0; copy < copies; copy++) begin
+      if (!acks_received.exists(ack_key(source, copy)) || acks_received[ack_key(source, copy)] != 1)
+          begin
+        fail($sformatf("copy %0d got %0d acknowledgments", copy,
+                       acks_received.exists(ack_key(source, copy)) ?
+                       acks_received[ack_key(source, copy)] : 0));
+      end
+    end
+    acks_received.delete();
+    rsp_ready_percent = 100;
+    lmem_ready_percent = 100;
+  end
+  end_test();
+endtask
+
+// A local warp granted in part while remote flits take half the banks
+task automatic test_pipe_warp_partial();
+  int plain_cycles;
+  int contended_cycles;
+  begin_test("pipe_warp_partial");
+  reset_target();
+  wait_sweep();
+  start_traffic();
+  net_gap_percent = 0;
+  local_gap_percent = 0;
+  for (int phase = 0; phase < 2; phase++) begin
+    int start;
+    int copy;
+    int source;
+    int responses_before;
+    remote_share = (phase == 0) ? 5'd4 : 5'd16;
+    source = remote_source();
+    copy = 0;
+    responses_before = local_responses;
+    start = cycle;
+    for (int index = 0; index < 24; index++) begin
+      bit [Lanes-1:0][WordOffsetW-1:0] words;
+      bit [Lanes-1:0][            3:0] byte_en;
+      bit [Lanes-1:0][           31:0] values;
+      bit [Lanes-1:0]                  active;
+      int                              order[$];
+
+      // Remote flits on the low half of the banks, one per cycle, in the contended phase. Ordered
+      // and bulk flits use different sectors, because their order between channels is free.
+      if (phase == 1) begin
+        while (ordered_q.size() < 6) begin
+          int sector;
+          sector = PartialRemoteBase + Groups * $urandom_range(40) + $urandom_range(Groups / 2 - 1);
+          if ($urandom_range(1) == 0) begin
+            store(StreamOrdered, remote_source(), sector, '1, random_data());
+          end else begin
+            load(StreamOrdered, remote_source(), sector, '1);
+          end
+        end
+        while (bulk_q.size() < 6 && !ack_expect.exists(ack_key(source, copy % Copies))) begin
+          bulk(source, copy % Copies, PartialRemoteBase + 192 + Groups * $urandom_range(40)
+               + $urandom_range(Groups / 2 - 1), '1, random_data(), 1'b1);
+          copy++;
+        end
+      end
+
+      // One lane per bank in a shuffled order, some lanes sharing a word, reads and writes
+      order.delete();
+      for (int lane = 0; lane < Lanes; lane++) begin
+        order.push_back(lane % Banks);
+      end
+      order.shuffle();
+      active = '1;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        words[lane] = WordOffsetW'(PartialBase * FlitWords + Banks * $urandom_range(15) + order[lane]);
+        byte_en[lane] = random_byte_en(80);
+        values[lane] = $urandom();
+        if (index % 3 == 2 && lane % 8 == 7) begin
+          words[lane] = words[lane-1];
+        end
+      end
+      local_warp(index % 2 == 0, active, words, byte_en, values);
+      while (local_q.size() > 2) begin
+        @(negedge clk);
+      end
+    end
+    while (local_expect.size() != 0 && cycle - start < 20000) begin
+      @(negedge clk);
+    end
+    if (phase == 0) begin
+      plain_cycles = cycle - start;
+    end else begin
+      contended_cycles = cycle - start;
+    end
+    drain();
+  end
+  $display("  24 warps took %0d cycles alone and %0d beside remote flits at a share of 16/16",
+           plain_cycles, contended_cycles);
+  if (contended_cycles <= plain_cycles) begin
+    fail("remote flits never took a bank from the warps");
+  end
+  local_check_words(PartialBase * FlitWords, 16 * Banks);
+  local_check_words(PartialRemoteBase * FlitWords, 384 * FlitWords);
+  drain();
+  remote_share = 5'd4;
+  end_test();
+endtask
+
 // One process per test, run in list order, so that the tests do not all inline into one
 // function of the C++ model, which took the compiler most of an hour
 `define IMD_TARGET_TEST(index, name) \
@@ -2202,5 +2705,10 @@ endtask
 `IMD_TARGET_TEST(29, test_local_write_done)
 `IMD_TARGET_TEST(30, test_reset_mid_traffic)
 `IMD_TARGET_TEST(31, test_txbar_bulk_rate)
+`IMD_TARGET_TEST(32, test_pipe_cas_local_store)
+`IMD_TARGET_TEST(33, test_pipe_correct_then_store)
+`IMD_TARGET_TEST(34, test_pipe_atomic_then_writes)
+`IMD_TARGET_TEST(35, test_pipe_pools_full)
+`IMD_TARGET_TEST(36, test_pipe_warp_partial)
 
-localparam int TargetTests = 32;
+localparam int TargetTests = 37;
