@@ -940,6 +940,109 @@ task automatic test_copy_bandwidth();
   check_error_log("after the bandwidth copies");
 endtask
 
+// The tile case: a 16 KiB multicast counted into every destination's barrier, against the same
+// copy uncounted. Each destination reads its tile as soon as its wait completes.
+task automatic test_copy_tile();
+  int unsigned size;
+  int unsigned producer;
+  int unsigned source = 'h0;
+  int unsigned destination = 'h4000;
+  int unsigned barrier = BarrierBase;
+  int unsigned bytes = 16384;
+  logic [MaxSms-1:0] mask;
+  int unsigned consumers[$];
+  longint unsigned cycles;
+  real plain_rate;
+  instr_t in;
+  copy_setup();
+  size = node[0].size;
+  producer = node[0].rank_map[0];
+  mask = (size >= 8) ? 16'h00F0 : MaxSms'((1 << size) - 1) & ~MaxSms'(1);
+  for (int r = 0; r < MaxSms; r++) if (mask[r]) consumers.push_back(node[0].rank_map[r]);
+  tb_note($sformatf("16 KiB tile from SM %0d to ranks %h (SMs %p), barrier at %h", producer, mask,
+                    consumers, barrier));
+  if (!Cfg.mcast && $countones(mask) > 1) begin
+    in = bulk_op(producer, mask, destination, source, bytes);
+    issue_and_wait(producer, in, 2000);
+    expect_status(producer, in, StUnsupported, "multicast without MCAST");
+    check_error_log("after the refused tile");
+    return;
+  end
+
+  // Time the copy uncounted
+  fill_random(producer, source, bytes);
+  in = bulk_op(producer, mask, destination, source, bytes);
+  timed_copy(producer, in, cycles);
+  expect_status(producer, in, StOk, "uncounted tile");
+  plain_rate = real'(bytes) / real'(cycles);
+  $display("MEASURE copy_tile_plain %s: %0.2f B/cycle to each of %0d SMs (%0d cycles for %0d B)",
+           config_name, plain_rate, consumers.size(), cycles, bytes);
+  foreach (consumers[c]) read_range(consumers[c], destination, bytes);
+
+  // Count the same copy into each destination's barrier, in both phases
+  foreach (consumers[c]) barrier_init(consumers[c], barrier, 1);
+  for (int round = 0; round < 2; round++) begin
+    bit phase = round[0];
+    longint unsigned start;
+    longint unsigned last_wake;
+    int unsigned first_wake;
+    real counted_rate;
+    real ready_rate;
+    logic [Warps-1:0] masks[$];
+    fill_random(producer, source, bytes);
+    foreach (consumers[c]) begin
+      issue_q[consumers[c]].push_back(txbar_op(consumers[c], OpTxbarExpect, node[consumers[c]].rank,
+                                               barrier, bytes));
+      issue_q[consumers[c]].push_back(wait_op(WaitWarpFirst, barrier, phase));
+    end
+    foreach (consumers[c]) expect_parked(consumers[c], WaitWarpFirst, 1, "tile consumer", 1);
+    first_wake = wake_log.size();
+    start = cycle;
+
+    // Read each tile through its local port in the cycle after its wait completes
+    foreach (consumers[c]) begin
+      automatic int unsigned sm = consumers[c];
+      fork
+        begin
+          wait_warp_done(sm, WaitWarpFirst, 40000, "tile wait");
+          read_range(sm, destination, bytes);
+        end
+      join_none
+    end
+    in = bulk_op(producer, mask, destination, source, bytes, 1'b1, barrier);
+    timed_copy(producer, in, cycles);
+    wait fork;
+    expect_status(producer, in, StOk, "counted tile");
+
+    // Find the last wake of the round
+    last_wake = 0;
+    foreach (consumers[c]) begin
+      int unsigned woken = wakes_since(consumers[c], first_wake, masks);
+      if (woken != 1 || !masks[0][WaitWarpFirst]) begin
+        tb_error($sformatf("SM %0d: %0d wake beats for the tile wait, expected one", consumers[c],
+                           woken));
+      end
+    end
+    for (int i = first_wake; i < wake_log.size(); i++) begin
+      if (wake_log[i].cycle > last_wake) last_wake = wake_log[i].cycle;
+    end
+    counted_rate = real'(bytes) / real'(cycles);
+    ready_rate = (last_wake > start) ? real'(bytes) / real'(last_wake - start) : 0.0;
+    $display("MEASURE copy_tile_txbar %s: %0.2f B/cycle (%0d cycles, phase %0d), %0.1f%% of the uncounted copy (target 90%%)",
+             config_name, counted_rate, cycles, phase, 100.0 * counted_rate / plain_rate);
+    $display("MEASURE copy_tile_wake %s: last wait completed %0d cycles after the copy was queued (%0.2f B/cycle)",
+             config_name, last_wake - start, ready_rate);
+    if (counted_rate < 0.9 * plain_rate) begin
+      tb_error($sformatf("counted tile at %0.2f B/cycle, below 90%% of the uncounted %0.2f B/cycle",
+                         counted_rate, plain_rate));
+    end
+    foreach (consumers[c]) begin
+      expect_barrier(consumers[c], barrier, barrier_value(!phase, 1, 1, 0), "tile barrier");
+    end
+  end
+  check_error_log("after the tile copies");
+endtask
+
 // Random traffic
 
 // Compress an instruction of the plain random traffic into the lower half of memory
@@ -1266,6 +1369,7 @@ endtask
 `IMD_TB_TEST(copy_args)
 `IMD_TB_TEST(copy_ack_order)
 `IMD_TB_TEST(copy_bandwidth)
+`IMD_TB_TEST(copy_tile)
 `IMD_TB_TEST(copy_random)
 `IMD_TB_TEST(copy_reset)
 `IMD_TB_TEST(errlog)
