@@ -268,3 +268,90 @@ and shows the failure with it turned off.
        granted bank cycles are below its share of that total. A bank that
        only one side wants still goes to it.
      - ``share``, ``target_remote_share``
+
+Bank pipeline and unit boundaries
+=================================
+
+The target's bank path was later split into registered offer, grant and
+bank stages, with a five-stage atomic pipeline, and every unit boundary
+was given a timing budget. Both changes were reviewed in the same way
+before the RTL was changed, by a reviewer who saw only the requirements
+and the revised architecture. The faults found are listed below with the
+fix the architecture now carries and the test or run that covers each.
+The rows continue the numbering of the table above. The pipeline model of
+``make model`` has not yet been revised with the offer, grant and bank
+stages, so it covers none of these rows yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 29 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 23
+     - A remote CAS on word w is granted in cycle T. In the same cycle a
+       local store to w is offered from the warp head's own registers,
+       which cannot see that grant. The store is granted in T+1 and
+       written in T+2, and the CAS then compares against the value it
+       read before the store and writes over it.
+     - High
+     - The same-address hold is decided from registers only. A plain
+       access waits while its word is in an operation source's offer
+       register, in a bank port register as an operation's read, or in
+       any stage of the atomic pipeline before its write-back reaches the
+       bank.
+     - ``target_pipe_cas_local_store`` (the CAS and the store presented
+       at their ports 2 cycles apart either way and in the same cycle,
+       with compares that match the old value, the stored value or
+       neither, full and partial stores)
+   * - 24
+     - A load corrects a single-bit error in w and queues a scrub holding
+       the old data. The next ordered store to w is granted and written,
+       and the scrub then writes the old value over it.
+     - High
+     - A scrub stays an operation of the atomic pipeline. It reads the
+       word again, corrects it and writes it back under the same hold and
+       forwarding as every other operation.
+     - ``target_pipe_correct_then_store`` (the load and the store on the
+       ordered queue, as own-rank flits, on the local port and across
+       the local queue, 0 to 2 cycles apart, then reads of w on every
+       path)
+   * - 25
+     - The write-back register sits after rounding and encoding, but the
+       arbiter reserves the write-back bank from the execute stage, one
+       cycle early. A plain write granted for the real write-back cycle
+       drives the same macro, and one of the two writes is lost.
+     - Medium
+     - The atomic pipeline has five stages, and its write-back register
+       drives the macro. The arbiter reserves the next cycle's write-back
+       banks from the round-and-encode register, and the hold and
+       forwarding cover the extra stage.
+     - ``target_pipe_atomic_then_writes`` (integer and floating-point
+       functions, 32 and 64 bits, from the ordered queue and as own-rank
+       flits, followed by plain writes on the bank of w in every cycle,
+       and a write to w itself 1 to 8 cycles later)
+   * - 26
+     - Two heads read a registered free-slot count of 1 in the same
+       cycle. Both reserve, and two responses arrive for one slot.
+     - Medium
+     - Each head reserves from its own pool (ordered queue, own-rank
+       flits, copy acknowledgments, local port). The pool's count is its
+       own register and drops in the cycle of the reservation.
+     - ``target_pipe_pools_full`` (every pool two below, one below and
+       at its size with ``rsp_ready_i`` and ``lmem_rsp_ready_i`` low and
+       a request on every head, then backpressure lifted at once or at
+       random)
+   * - 27
+     - Outputs arrive within 20% of the period and inputs may use the
+       other 80%, so a crossing between two units leaves nothing for the
+       wires and clock skew between them. Each unit meets timing alone
+       while the block fails.
+     - Medium
+     - ``syn/imd.sdc`` sets an output maximum delay of 80% and an input
+       maximum delay of 30% of the period on every port, which leaves a
+       tenth of the period for the wires and skew of a crossing.
+     - ``make synth`` of every unit with this SDC. The timing of the
+       stitched 4-SM netlist has not yet been run

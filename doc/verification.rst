@@ -331,10 +331,13 @@ Synchronization, copies and exit
        every earlier flit under bank conflicts, random mixed traffic, reset
        in mid-copy, the copy bandwidths, a source word with an
        uncorrectable error copied aligned, realigned and by multicast, then
-       repaired
+       repaired, and the tile case: a 16 KiB multicast counted into every
+       destination's barrier against the same copy uncounted, with each
+       tile read as soon as its wait completes
      - ``mcast16k``, ``mcast_overlap``, ``copy_eight``, ``copy_64k``,
        ``copy_args``, ``copy_ack_order``, ``copy_random``, ``copy_reset``,
-       ``copy_bandwidth``, ``bulk``, ``bulk_rate``, ``copy_poison``
+       ``copy_bandwidth``, ``copy_tile``, ``bulk``, ``bulk_rate``,
+       ``copy_poison``
    * - Exit
      - A peer's CAS in flight at exit, exit during an inbound multicast,
        exit with the block's own writes unacknowledged, every operation to
@@ -356,6 +359,9 @@ Synchronization, copies and exit
 Review cases
 ------------
 
+Names that begin with ``target_`` are tests of ``make test-target``, as it
+prints them.
+
 .. list-table::
    :header-rows: 1
    :widths: 60 40
@@ -367,7 +373,15 @@ Review cases
    * - 64-bit store half-granted against an own-rank 64-bit add
      - ``conflicts``
    * - A remote CAS and a local store to one word in one cycle
-     - ``conflicts``
+     - ``conflicts``, ``target_pipe_cas_local_store``
+   * - A store right behind a load that corrects its word, on every queue
+     - ``target_pipe_correct_then_store``
+   * - Plain writes on an atomic's bank in every cycle after it
+     - ``target_pipe_atomic_then_writes``
+   * - Every response pool one slot from full, all heads offering
+     - ``target_pipe_pools_full``
+   * - A local warp granted in part while remote flits take banks
+     - ``target_pipe_warp_partial``
    * - An uncorrectable error under a stream of same-word atomics
      - ``ecc``
    * - A bulk copy's acknowledgment waits for earlier bulk flits
@@ -414,6 +428,13 @@ line beside its target and fails the test when the target is missed.
        the data, from command accepted to completion beat, against the same
        copy without the barrier
      - 90% of the rate without the barrier
+   * - Counted tile multicast (``copy_tile``)
+     - A 16 KiB multicast from rank 0 to ranks 4 to 7 (ranks 1 to 3 at
+       4 SMs) at 0x4000, counted into each destination's barrier at
+       0x3F00 with the expect and the wait issued first, from command
+       accepted to completion beat, against the same copy uncounted, in
+       both barrier phases
+     - 90% of the rate without the barrier
 
 Stores are posted, so the throughput tests count the bytes the issue port
 accepts. Once every tracker is busy, the issue port accepts a store only
@@ -452,6 +473,14 @@ list. The load latency is the same in every configuration.
      - 4,000 words
    * - Counted copy rate, 4 SMs (``copy_bandwidth``)
      - 51.1% (15.63 of 30.57 B/cycle), fails
+     - 90%
+   * - Counted tile multicast to 4 SMs, 16 SMs (``copy_tile``)
+     - 99.3% (30.12 of 30.34 B/cycle in both phases), last wait done 538
+       cycles after the copy was queued
+     - 90%
+   * - Counted tile multicast to 3 SMs, 4 SMs (``copy_tile``)
+     - 99.3% (30.17 of 30.40 B/cycle in both phases), last wait done 538
+       cycles after the copy was queued
      - 90%
 
 The all-to-all figure depends on the random destinations. An earlier
