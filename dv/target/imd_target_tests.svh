@@ -2208,7 +2208,7 @@ task automatic test_pipe_cas_local_store();
         byte_en = partial ? 4'h3 : 4'hf;
         set_word(word, initial_value);
 
-        // The compare matches the old value, the stored value, or neither
+        // Pick a compare that matches the old value, the stored value, or neither
         after_store = initial_value;
         for (int index = 0; index < 4; index++) begin
           if (byte_en[index]) begin
@@ -2296,7 +2296,7 @@ task automatic test_pipe_correct_then_store();
   local_gap_percent = 0;
   err_log.delete();
   round = 0;
-  // Pairs of load queue and store queue: ordered, own rank, local port, and across the local queue
+  // Pair the load and store queues: ordered, own rank, local port, and across the local queue
   for (int pair = 0; pair < 5; pair++) begin
     for (int gap = 0; gap < 4; gap++) begin
       int        sector;
@@ -2319,7 +2319,7 @@ task automatic test_pipe_correct_then_store();
       @(negedge clk);
       #0.2;
 
-      // Load on its queue
+      // Load the word on its queue
       case (pair)
         0: begin
           load_port = "ordered";
@@ -2338,7 +2338,7 @@ task automatic test_pipe_correct_then_store();
         present_after(gap);
       end
 
-      // Store to the same word right behind it
+      // Store to the word right behind it
       case (pair)
         0: begin
           store_port = "ordered";
@@ -2416,7 +2416,7 @@ task automatic test_pipe_atomic_then_writes();
           if (wide && amo_is_fp(functions[index])) begin
             continue;
           end
-          // w moves over the banks, and its bank's other rows take the plain writes
+          // Move w over the banks, with the plain writes on other rows of its bank
           word = WritesBase * FlitWords + (2 * round) % Banks;
           hit = 1 + round % 8;
           lanes = 10;
@@ -2429,8 +2429,8 @@ task automatic test_pipe_atomic_then_writes();
             data[32*(word%4)+:64] = wide ? initial_value : {32'h0, initial_value[31:0]};
           end
 
-          // The atomic, then one ordered store per cycle on other rows of the bank, in the second
-          // variant of an ordered atomic the store at hit going to w itself
+          // Send the atomic, then one ordered store per cycle on other rows of the bank. In the
+          // second variant of an ordered atomic the store at hit goes to w itself.
           @(negedge clk);
           #0.2;
           atomic(own ? StreamOwn : StreamOrdered, own ? NodeId : remote_source(), word / FlitWords,
@@ -2442,8 +2442,8 @@ task automatic test_pipe_atomic_then_writes();
                   32'hf << (4 * (target % FlitWords)), word_data(target, $urandom()));
           end
 
-          // A local warp on other rows of the bank, one wave per lane, and in the own-rank
-          // variant the lane at hit on w
+          // Write other rows of the bank from a local warp, one wave per lane. In the second
+          // own-rank variant the lane at hit writes w.
           active = '0;
           words = '0;
           for (int lane = 0; lane < lanes; lane++) begin
@@ -2457,7 +2457,7 @@ task automatic test_pipe_atomic_then_writes();
           local_warp(1'b1, active, words, {Lanes{4'hf}}, values);
           drain();
 
-          // Every written word, and w with the atomic's result or the later write
+          // Check every written word, and w with the atomic's result or the later write
           local_check_words(word, 2);
           for (int step = 1; step <= 2 * lanes + 1; step++) begin
             local_check_words(word + Banks * step, 1);
@@ -2482,8 +2482,8 @@ task automatic test_pipe_pools_full();
   pools[2] = imd_target_pkg::AckDepth;
   pools[3] = imd_target_pkg::LocalSlots;
   begin_test("pipe_pools_full");
-  // Fill to two below, one below and exactly the size of each pool, then once more with random
-  // backpressure on both responses
+  // Fill to two below, one below and exactly the size of each pool, then to one below with
+  // random backpressure on both responses
   for (int round = 0; round < 4; round++) begin
     int fill[4];
     int source;
@@ -2530,7 +2530,7 @@ task automatic test_pipe_pools_full();
     repeat (60) @(negedge clk);
     #0.2;
 
-    // One more request on every head in the same cycle, and more behind each
+    // Offer one more request on every head in the same cycle, and more behind each
     for (int index = 0; index < 3; index++) begin
       load(StreamOrdered, remote_source(), region_sector(OrderedBase), '1);
       bulk(source, copies, region_sector(BulkBase), '1, random_data(), 1'b1);
@@ -2596,8 +2596,9 @@ task automatic test_pipe_warp_partial();
       bit [Lanes-1:0]                  active;
       int                              order[$];
 
-      // Remote flits on the low half of the banks, one per cycle, in the contended phase. Ordered
-      // and bulk flits use different sectors, because their order between channels is free.
+      // Keep remote flits on the low half of the banks, one per cycle, in the contended phase.
+      // Ordered and bulk flits use different sectors, because their order between channels is
+      // free.
       if (phase == 1) begin
         while (ordered_q.size() < 6) begin
           int sector;
@@ -2615,7 +2616,7 @@ task automatic test_pipe_warp_partial();
         end
       end
 
-      // One lane per bank in a shuffled order, some lanes sharing a word, reads and writes
+      // Give each bank one lane in shuffled order, some lanes sharing a word
       order.delete();
       for (int lane = 0; lane < Lanes; lane++) begin
         order.push_back(lane % Banks);
