@@ -482,6 +482,19 @@ list. The load latency is the same in every configuration.
      - 99.3% (30.17 of 30.40 B/cycle in both phases), last wait done 538
        cycles after the copy was queued
      - 90%
+   * - Counted tile copy to 1 SM, 2 SMs (``copy_tile``)
+     - 99.3% (30.34 of 30.57 B/cycle in both phases)
+     - 90%
+   * - Counted tile multicast to 3 SMs, 7 SMs with 16 banks
+       (``copy_tile``)
+     - 80.6% (24.45 of 30.34 B/cycle in both phases), fails
+     - 90%
+
+Without ``MCAST`` (``8sm_nofeat``) the tile case checks only that the
+multicast is refused as unsupported. With 16 banks the counted tile falls
+short for the same reason as the counted unicast copy: every 128-byte
+packet writes each bank twice, so the barrier's banks have no free cycle
+for its updates.
 
 The all-to-all figure depends on the random destinations. An earlier
 build gave a worst SM of 72.1% with the same seed, so the design sits at
