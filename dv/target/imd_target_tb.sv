@@ -394,9 +394,7 @@ module imd_target_tb;
   // Port probes: the cycle in which a request was first presented at its port
   int net_present_cycle[Tags];
   int lmem_present_cycle;
-  int own_present_cycle;
   bit lmem_waiting;
-  bit own_waiting;
 
   always @(posedge clk) begin
     if (net_valid && net_channel == 1'(ChannelOrdered)) begin
@@ -405,11 +403,7 @@ module imd_target_tb;
     if (lmem_req_valid && !lmem_waiting) begin
       lmem_present_cycle <= cycle;
     end
-    if (own_valid && !own_waiting) begin
-      own_present_cycle <= cycle;
-    end
     lmem_waiting <= lmem_req_valid && !lmem_req_ready;
-    own_waiting  <= own_valid && !own_ready;
   end
 
   // ---------------------------------------------------------------------------------------------
