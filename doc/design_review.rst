@@ -272,15 +272,15 @@ and shows the failure with it turned off.
 Bank pipeline and unit boundaries
 =================================
 
-The target's bank path was later split into registered offer, grant and
-bank stages, with a five-stage atomic pipeline, and every unit boundary
-was given a timing budget. Both changes were reviewed in the same way
-before the RTL was changed, by a reviewer who saw only the requirements
-and the revised architecture. The faults found are listed below with the
-fix the architecture now carries and the test or run that covers each.
-The rows continue the numbering of the table above. The pipeline model of
-``make model`` has not yet been revised with the offer, grant and bank
-stages, so it covers none of these rows yet.
+The split of the target's bank path into registered offer, grant and bank
+stages with a five-stage atomic pipeline, and the timing budget at every unit
+boundary, were reviewed in the same way before the RTL was changed, by a
+reviewer who saw only the requirements and the revised architecture. The
+faults found are listed below with the fix the architecture now carries and
+the test or run that covers each. The rows continue the numbering of the
+table above. ``make model`` shows rows 23 to 25 on faulty copies of the
+pipeline model (faults ``hold_no_offer``, ``scrub_captured`` and
+``reserve_from_execute``).
 
 .. list-table::
    :header-rows: 1
