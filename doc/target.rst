@@ -650,6 +650,34 @@ results with the host's floating-point arithmetic through DPI-C.
    * - ``reset_mid_traffic``
      - Reset during traffic, then zero memory and the first access after
        the sweep
+   * - ``pipe_int_then_fp``
+     - A remote exchange of 2.0 and an own-rank FP add of 1.0 on a word
+       holding 1.0, the second offered 6 cycles before to 6 cycles after
+       the first, with the queues both ways round. Both returned values
+       and the word match one serial order, and each order is seen
+   * - ``pipe_fp_then_int_offsets``
+     - An FP add whose sum rounds up and an integer add of 1 on its word
+       from the other queue, swept in the same way. When the FP add goes
+       first, the integer add returns the rounded sum and the word ends
+       one above it
+   * - ``pipe_cas_after_cas``
+     - A remote CAS of 0 to 3, then a remote CAS of 0 to 5 on the word 1
+       to 8 cycles later, with a store of 2 to the next row of its bank
+       offered in every cycle around them, from the local port and from
+       the own rank. The second CAS returns 3, the word ends 3 and every
+       store lands
+   * - ``pipe_park_wake_same_cycle``
+     - On a barrier with two arrivals pending, an own-rank arrive, a wait
+       on the phase 1 or 2 cycles later and a remote arrive 3 cycles
+       before to 10 cycles after the own one. The wait completes once
+       with ``StOk`` within 400 cycles, the phase flips, and the sweep
+       reaches both a parked and an unparked wait
+   * - ``pipe_scrub_then_store_offsets``
+     - A remote load of a pair corrects one word, and a store of 2 to the
+       word follows 1 to 8 cycles later from the ordered queue, the own
+       rank and the local port. A racing load returns the word before or
+       after the store, with a correction report only before it. The
+       word ends 2, and a later read finds no error
 
 Measured results
 ================

@@ -1134,6 +1134,7 @@ module imd_target_tb;
   bit    test_found = 1'b0;
 
   `include "imd_target_tests.svh"
+  `include "imd_target_tests_model.svh"
 
   initial begin
     int seed;
@@ -1172,7 +1173,7 @@ module imd_target_tb;
     clear_probes();
     void'($value$plusargs("test=%s", test_only));
     test_turn = 0;
-    wait (test_turn == TargetTests);
+    wait (test_turn == TargetTests + ModelTests);
     if (!test_found) begin
       $fatal(1, "no test named %s", test_only);
     end

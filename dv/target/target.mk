@@ -11,6 +11,7 @@ TARGET_RTL := rtl/imd_pkg.sv rtl/imd_fp_pkg.sv rtl/imd_target_pkg.sv rtl/imd_fif
   rtl/imd_target_ingress.sv rtl/imd_target_merge.sv rtl/imd_target.sv
 TARGET_TB := dv/target/imd_target_ref_pkg.sv dv/target/imd_target_tb.sv dv/formal/imd_slot_ring_check.sv dv/formal/imd_txbar_check.sv dv/formal/imd_target_bind.sv
 TARGET_DEPS := $(TARGET_RTL) $(TARGET_TB) dv/target/imd_target_tests.svh dv/target/imd_target_fp.c
+TARGET_DEPS += dv/target/imd_target_tests_model.svh
 
 # The default build and a 16-bank, 96 KiB build without ECC, or the configuration given
 target_comma := ,
