@@ -35,6 +35,15 @@ always @(posedge clk) begin
   end
 end
 
+// Name of a stream for the log
+function automatic string stream_name(stream_e stream);
+  case (stream)
+    StreamOrdered: return "ordered queue";
+    StreamOwn: return "own rank";
+    default: return "bulk queue";
+  endcase
+endfunction
+
 // Step to just after the next falling edge, so that both drivers see a request in the same cycle
 task automatic next_edge();
   @(negedge clk);
@@ -55,8 +64,8 @@ endfunction
 // Outcome of running a, then b, on a word
 function automatic race_outcome_t serial_outcome(race_op_t a, race_op_t b, bit [31:0] value,
                                                  bit a_first);
-  race_outcome_t outcome;
-  bit     [31:0] middle;
+  race_outcome_t        outcome;
+  bit            [31:0] middle;
   if (a_first) begin
     middle = lane_result(a.amo, value, a.operand);
     outcome.first = value;
@@ -123,9 +132,9 @@ task automatic race_pair(int word, bit [31:0] value, race_op_t a, race_op_t b, i
   local_captured.delete();
   local_warp(1'b0, 32'h1, {Lanes{WordOffsetW'(word)}}, '0, '0, 1'b1);
   drain();
-  seen.first = captured[tag_a].data[32*(word%FlitWords)+:32];
+  seen.first  = captured[tag_a].data[32*(word%FlitWords)+:32];
   seen.second = captured[tag_b].data[32*(word%FlitWords)+:32];
-  seen.word = local_captured.size() > 0 ? local_captured[0].data[0] : 'x;
+  seen.word   = local_captured.size() > 0 ? local_captured[0].data[0] : 'x;
   local_captured.delete();
 
   // Compare with both serial orders, leaving out the value of a refused lane
@@ -138,15 +147,29 @@ task automatic race_pair(int word, bit [31:0] value, race_op_t a, race_op_t b, i
   b_match = (!check_a || seen.first == b_first.first) && (!check_b || seen.second == b_first.second)
       && seen.word == b_first.word;
   order = a_match ? 1 : b_match ? 0 : -1;
-  $display("  offset %0d: %s returned %h, %s returned %h, word %h, %s", offset, a.amo.name(),
-           seen.first, b.amo.name(), seen.second, seen.word,
-           order == 1 ? "first went first" : order == 0 ? "second went first" : "no serial order");
+  $display("  offset %0d: %s returned %h, %s returned %h, word %h, order %0d", offset,
+           a.amo.name(), seen.first, b.amo.name(), seen.second, seen.word, order);
   if (order < 0) begin
     fail($sformatf(
-         "%s %h and %s %h on %h: returned %h and %h, word %h; serial orders give %h %h word %h or %h %h word %h",
-         a.amo.name(), a.operand, b.amo.name(), b.operand, value, seen.first, seen.second,
-         seen.word, a_first.first, a_first.second, a_first.word, b_first.first, b_first.second,
-         b_first.word));
+         "%s %h and %s %h on %h returned %h and %h, word %h",
+         a.amo.name(),
+         a.operand,
+         b.amo.name(),
+         b.operand,
+         value,
+         seen.first,
+         seen.second,
+         seen.word
+         ));
+    fail($sformatf(
+         "serial orders give %h %h word %h, or %h %h word %h",
+         a_first.first,
+         a_first.second,
+         a_first.word,
+         b_first.first,
+         b_first.second,
+         b_first.word
+         ));
   end
   memory[word] = (order == 0) ? b_first.word : a_first.word;
 endtask
@@ -165,15 +188,14 @@ task automatic race_sweep(int first_sector, bit [31:0] value, race_op_t a, race_
       a_here.stream = b.stream;
       b_here.stream = a.stream;
     end
-    $display("  %s from the %s queue, %s from the %s queue", a_name,
-             a_here.stream == StreamOrdered ? "ordered" : "local", b_name,
-             b_here.stream == StreamOrdered ? "ordered" : "local");
+    $display("  %s from the %s, %s from the %s (order 1 has the %s first)", a_name, stream_name(
+             a_here.stream), b_name, stream_name(b_here.stream), a_name);
     for (int offset = SweepFirst; offset <= SweepLast; offset++) begin
       int word;
       int order;
       int round;
       round = swap * (SweepLast - SweepFirst + 1) + offset - SweepFirst;
-      word = (first_sector + round) * FlitWords + (round * 3) % FlitWords;
+      word  = (first_sector + round) * FlitWords + (round * 3) % FlitWords;
       race_pair(word, value, a_here, b_here, offset, order);
       if (order >= 0) begin
         seen_order[order]++;
@@ -201,29 +223,29 @@ task automatic test_pipe_int_then_fp();
   end_test();
 endtask
 
-// FP add, then an integer add on its word from the other queue; the integer add sees the rounded sum
+// FP add, then an integer add on its word from the other queue, which must see the rounded sum
 task automatic test_pipe_fp_then_int_offsets();
-  bit [31:0] values  [2];
-  bit [31:0] addends [2];
+  bit [31:0] values [2];
+  bit [31:0] addends[2];
   begin_test("pipe_fp_then_int_offsets");
   start_traffic();
   net_gap_percent = 0;
   local_gap_percent = 0;
   // Both sums round up, the second across a binade, so a truncated sum differs in its low bits
-  values  = '{32'h3fc0_0001, 32'h4b7f_ffff};
+  values = '{32'h3fc0_0001, 32'h4b7f_ffff};
   addends = '{32'h3e80_0003, 32'h3f40_0000};
   foreach (values[set]) begin
-    race_op_t  fp_add;
-    race_op_t  int_add;
-    bit [31:0] rounded;
-    real       exact;
+    race_op_t        fp_add;
+    race_op_t        int_add;
+    bit       [31:0] rounded;
+    real             exact;
     rounded = lane_result(AmoFAdd, values[set], addends[set]);
-    exact = fp32_real(values[set]) + fp32_real(addends[set]);
+    exact   = fp32_real(values[set]) + fp32_real(addends[set]);
     $display("  %h + %h rounds to %h", values[set], addends[set], rounded);
     if (Cfg.fpamo && fp32_real(rounded) <= exact) begin
       fail("the chosen sum does not round up");
     end
-    fp_add = '{StreamOrdered, AmoFAdd, addends[set]};
+    fp_add  = '{StreamOrdered, AmoFAdd, addends[set]};
     int_add = '{StreamOwn, AmoAdd, 32'd1};
     race_sweep(ModelBase + 32 + 32 * set, values[set], fp_add, int_add, "FP add", "integer add");
   end
@@ -244,10 +266,14 @@ endfunction
 task automatic test_pipe_cas_after_cas();
   begin_test("pipe_cas_after_cas");
   start_traffic();
-  net_gap_percent = 0;
+  net_gap_percent   = 0;
   local_gap_percent = 0;
   for (int variant = 0; variant < 2; variant++) begin
-    $display("  stores from the %s", variant == 0 ? "local port" : "own rank");
+    if (variant == 0) begin
+      $display("  stores from the local port");
+    end else begin
+      $display("  stores from the own rank");
+    end
     for (int offset = 1; offset <= 8; offset++) begin
       int                              word;
       int                              round;
@@ -256,9 +282,9 @@ task automatic test_pipe_cas_after_cas();
       int                              tag_second;
       bit [Lanes-1:0]                  active;
       bit [Lanes-1:0][WordOffsetW-1:0] rows;
-      bit [Lanes-1:0][31:0]            marks;
-      round = 8 * variant + offset - 1;
-      word = (ModelBase + 96 + round) * FlitWords + (round * 5) % FlitWords;
+      bit [Lanes-1:0][           31:0] marks;
+      round  = 8 * variant + offset - 1;
+      word   = (ModelBase + 96 + round) * FlitWords + (round * 5) % FlitWords;
       stores = offset + 10;
       set_word(word, 32'd0);
 
@@ -363,8 +389,13 @@ task automatic test_pipe_park_wake_same_cycle();
       end
       settle_waits(400, settled);
       if (!settled) begin
-        fail($sformatf("gap %0d offset %0d: warp %0d still waits 400 cycles after the last arrive (parked %b)",
-                       gap, offset, warp, wait_busy[warp]));
+        fail($sformatf(
+             "gap %0d offset %0d: warp %0d not completed 400 cycles after the arrives, parked %b",
+             gap,
+             offset,
+             warp,
+             wait_busy[warp]
+             ));
         // Reset, because the parked warp would keep the target busy
         park_watch = -1;
         reset_target();
@@ -376,8 +407,8 @@ task automatic test_pipe_park_wake_same_cycle();
 
       // A second completion of the warp would fail in check_wake
       repeat (20) @(negedge clk);
-      $display("  gap %0d offset %0d: warp %0d %s", gap, offset, warp,
-               park_pulses != 0 ? "parked and was woken" : "finished at once");
+      $display("  gap %0d offset %0d: warp %0d parked %0d time(s) and completed", gap, offset,
+               warp, park_pulses);
       if (park_pulses > 1) begin
         fail($sformatf("warp %0d parked %0d times", warp, park_pulses));
       end
@@ -405,11 +436,14 @@ endtask
 task automatic test_pipe_scrub_then_store_offsets();
   begin_test("pipe_scrub_then_store_offsets");
   start_traffic();
-  net_gap_percent = 0;
+  net_gap_percent   = 0;
   local_gap_percent = 0;
   for (int stream_index = 0; stream_index < 3; stream_index++) begin
-    $display("  stores from the %s", stream_index == 0 ? "ordered queue" :
-             stream_index == 1 ? "own rank" : "local port");
+    if (stream_index < 2) begin
+      $display("  stores from the %s", stream_name(stream_index == 0 ? StreamOrdered : StreamOwn));
+    end else begin
+      $display("  stores from the local port");
+    end
     for (int distance = 1; distance <= 8; distance++) begin
       int               round;
       int               word;
@@ -441,10 +475,11 @@ task automatic test_pipe_scrub_then_store_offsets();
       send_flit(StreamOrdered, flit, stream_index != 0);
       repeat (distance) next_edge();
       case (stream_index)
-        0: store(StreamOrdered, remote_source(), sector, 32'hf << (4 * (word % FlitWords)),
-                 word_data(word, 32'd2));
-        1: store(StreamOwn, NodeId, sector, 32'hf << (4 * (word % FlitWords)),
-                 word_data(word, 32'd2));
+        0:
+        store(StreamOrdered, remote_source(), sector, 32'hf << (4 * (word % FlitWords)), word_data(
+              word, 32'd2));
+        1:
+        store(StreamOwn, NodeId, sector, 32'hf << (4 * (word % FlitWords)), word_data(word, 32'd2));
         default:
         local_warp(1'b1, 32'h1, {Lanes{WordOffsetW'(word)}}, {Lanes{4'hf}}, {Lanes{32'd2}});
       endcase
@@ -458,9 +493,14 @@ task automatic test_pipe_scrub_then_store_offsets();
         if ((seen != value && seen != 32'd2)
             || captured[tag].data[32*((word^1)%FlitWords)+:32] != partner_value
             || captured[tag].poison != '0) begin
-          fail($sformatf("load read %h beside %h, poison %b; expected %h or 2 beside %h", seen,
-                         captured[tag].data[32*((word^1)%FlitWords)+:32], captured[tag].poison,
-                         value, partner_value));
+          fail($sformatf(
+               "load read %h beside %h, poison %b; expected %h or 2 beside %h",
+               seen,
+               captured[tag].data[32*((word^1)%FlitWords)+:32],
+               captured[tag].poison,
+               value,
+               partner_value
+               ));
         end
       end
       if (reports != ((Cfg.ecc && seen == value) ? 1 : 0)) begin
@@ -471,7 +511,11 @@ task automatic test_pipe_scrub_then_store_offsets();
       local_check_words(word, 1);
       load(StreamOrdered, remote_source(), sector, pair_en);
       drain();
-      if (count_errors(ErrCorrected, word * 4) != reports || count_errors(ErrUncorrected) != 0) begin
+      if (count_errors(
+              ErrCorrected, word * 4
+          ) != reports || count_errors(
+              ErrUncorrected
+          ) != 0) begin
         fail("a read after the store found an error on the word");
       end
     end
