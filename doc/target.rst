@@ -662,10 +662,10 @@ results with the host's floating-point arithmetic through DPI-C.
        one above it
    * - ``pipe_cas_after_cas``
      - A remote CAS of 0 to 3, then a remote CAS of 0 to 5 on the word 1
-       to 8 cycles later, with a store of 2 to the next row of its bank
-       offered in every cycle around them, from the local port and from
-       the own rank. The second CAS returns 3, the word ends 3 and every
-       store lands
+       to 8 cycles later, with stores of 2 to the following rows of its
+       bank offered one per cycle around them, from the local port and
+       from the own rank. The second CAS returns 3, the word ends 3 and
+       every store lands
    * - ``pipe_park_wake_same_cycle``
      - On a barrier with two arrivals pending, an own-rank arrive, a wait
        on the phase 1 or 2 cycles later and a remote arrive 3 cycles
