@@ -106,8 +106,8 @@ UNIT_UTILIZATION_target_rsp_own := 30
 UNIT_UTILIZATION_target_arb := 10
 UNIT_UTILIZATION_target_merge := 4
 UNIT_UTILIZATION_atomic := 25
-UNIT_UTILIZATION_rsp_router := 20
-UNIT_UTILIZATION_req_router := 20
+UNIT_UTILIZATION_rsp_router := 30
+UNIT_UTILIZATION_req_router := 30
 
 # The target banks hold 32 bank macros of 20 by 167 um and 4,250 port bits. The macro placer
 # packed them with only the halos between them, which left no rows beside the macro pins for the
