@@ -197,7 +197,9 @@ its FIFO, held in 6 bits and saturating at 63.
 Input stage
   A head is eligible when the output buffer of its destination has room
   for its channel. Each input offers the older of its eligible heads. On
-  equal ages it offers the channel that was not granted last.
+  equal ages it offers the channel that was not granted last. While a
+  multicast stage waits, the stage takes the place of the bulk head, with
+  its own age.
 
 Output stage
   Each output grants the oldest offer and then the oldest of the rest,
@@ -280,11 +282,22 @@ and input of uniform throughput at 16 ports and 2 channels.
 
 The room is a register. In each cycle the output works out the counts
 it will have in the next cycle and prepares the room for none, one and
-two grants landing, and this cycle's grants select one of them at the
-end of the allocation. The room is therefore exact, and the allocation
-starts from a register instead of from the counts. The assertion
-``room_exact_a`` compares it with the room worked out from the present
-counts in every cycle.
+two flits landing in each channel and in total. The router bounds the
+flits that can land from the requests at each output, before its arbiter
+decides: one flit in a channel if any request comes from that channel,
+two if at least two do, and likewise in total. The bounds select the room
+at the end of the allocation, so the room is prepared beside the arbiters
+and the allocation starts from a register instead of from the counts.
+
+The bounds are exact when every request comes from one channel and no
+stage is among them. Otherwise fewer flits can land than the bounds
+allow, and the room of the next cycle can then be short, never long. A
+multicast stage's grant is counted as landing, and an output held by a
+stage counts the stage's fork in every cycle, so such an output needs one
+entry more for room, which is the entry held for the stage. The assertion
+``room_safe_a`` checks in every cycle that the room is never reported
+without the room worked out from the present counts, and ``room_exact_a``
+that the two are equal after a cycle with exact bounds.
 
 With ``IMD_ASAP7_MACROS`` each bank of the request router is eight
 ``fakeregfile_32x46`` macros (365-bit flits), and each bank of the
@@ -322,7 +335,48 @@ reach the stage's row.
 
 The stage collects its outputs through the normal allocator. It offers
 the outputs of its mask that have room and that no stage holds, with the
-stage's own age, and each output that grants it is held for it. In the
+stage's own age, and each output that grants it is held for it.
+``imd_mcast`` keeps the stages and drives every output from its own
+registers. The router applies the room, decides the fork after its
+arbiters and loads the next multicast head, and the stage takes the
+results into its registers.
+
+.. list-table:: Ports of ``imd_mcast``
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``head_valid_i``, ``head_multi_i``, ``head_dest_i``, ``head_flit_i``
+     - in
+     - Head of each input's bulk FIFO, its multicast mark, mask and
+       buffer row
+   * - ``load_i``
+     - in
+     - The head moves into the input's stage
+   * - ``fork_i``
+     - in
+     - The stage forks in this cycle
+   * - ``won_i``
+     - in
+     - Outputs granted to each stage in this cycle
+   * - ``stage_valid_o``, ``stage_age_o``, ``stage_flit_o``
+     - out
+     - A stage waits, its age and its buffer row
+   * - ``stage_request_o``
+     - out
+     - Outputs of the mask that no stage holds, while the stage may collect
+   * - ``stage_need_o``
+     - out
+     - Outputs of the mask that the stage does not hold yet
+   * - ``reserved_o``, ``holder_o``
+     - out
+     - Outputs held by a stage, and the holding input of each
+
+A stage forks when it is offered and its grants of the cycle cover
+``stage_need_o``, and the next multicast head of its input is loaded
+when the stage is empty or forks. In the
 cycle it holds or wins every output of its mask, the flit is read from
 its row and crosses to all those outputs at once,
 through the same write slots as a unicast flit. A freed output credit
@@ -349,14 +403,15 @@ holds per source, destination and channel for multicast flits as well.
 Timing
 ------
 
-The allocation stage keeps its structure. A stage's offer mask, age and
-permission come from registers and the output room, which is already
-early, and feed the same offer multiplexers as a FIFO head. After the
-arbiters, the fork test is an AND reduction over the outputs that runs
-beside the existing OR reduction of the grants, and the reserved output
-masks the second grant with a registered signal. The overlap checks and
-the stage order are computed into registers for the next cycle and sit on
-no allocation path. Without ``Multicast`` none of this logic is generated.
+The allocation stage keeps its structure. A stage's offer mask and age
+come from the registers of ``imd_mcast``, and the router adds the output
+room, which is a register as well, so they feed the same offer
+multiplexers as a FIFO head. After the arbiters, the fork test is an AND
+reduction over the outputs, and the fork decides the slot selects, the
+pops and the stage registers, but not the room, which is prepared from the
+request bounds. The overlap checks and the stage order are computed into
+registers for the next cycle and sit on no allocation path. Without
+``Multicast`` none of this logic is generated.
 
 The grant bound below is claimed only while no multicast stage is
 waiting, and ``grant_bound_a`` counts only those cycles.

@@ -12,20 +12,16 @@ module imd_mcast #(
   input  logic  [Ports-1:0]             head_multi_i,
   input  logic  [Ports-1:0][Ports-1:0]  head_dest_i,
   input  flit_t [Ports-1:0]             head_flit_i,
-  // Bulk room at each output
-  input  logic  [Ports-1:0]             room_i,
-  // Allocation results, by output and input
-  input  logic  [Ports-1:0]             stage_offered_i,
-  input  logic  [Ports-1:0][Ports-1:0]  first_i,
-  input  logic  [Ports-1:0][Ports-1:0]  second_i,
-  // Stage offers
+  // Stage loads and forks, and the outputs each stage won, by input and output
+  input  logic  [Ports-1:0]             load_i,
+  input  logic  [Ports-1:0]             fork_i,
+  input  logic  [Ports-1:0][Ports-1:0]  won_i,
+  // Stages, each with its mask and whether it may collect outputs
   output logic  [Ports-1:0]             stage_valid_o,
-  output logic  [Ports-1:0][Ports-1:0]  stage_request_o,
+  output logic  [Ports-1:0][Ports-1:0]  stage_mask_o,
+  output logic  [Ports-1:0]             stage_allowed_o,
   output logic  [Ports-1:0][AgeW-1:0]   stage_age_o,
   output flit_t [Ports-1:0]             stage_flit_o,
-  // Stage loads and forks
-  output logic  [Ports-1:0]             load_o,
-  output logic  [Ports-1:0]             fork_o,
   // Outputs holding a credit for a stage, and the holder of each
   output logic  [Ports-1:0]             reserved_o,
   output logic  [Ports-1:0][Ports-1:0]  holder_o
@@ -42,45 +38,42 @@ module imd_mcast #(
   // Row i marks the stages whose flit is older than the flit of stage i
   logic  [Ports-1:0][Ports-1:0] older_q;
 
-  logic  [Ports-1:0][Ports-1:0] won;
+  logic  [Ports-1:0]            reserved_q;
+
   logic  [Ports-1:0]            stays;
+  logic  [Ports-1:0][Ports-1:0] held_next;
+  logic  [Ports-1:0]            reserved_next;
   logic  [Ports-1:0]            blocked_stay;
   logic  [Ports-1:0]            blocked_load;
 
-  // Mark reserved outputs
+  // Hold the outputs won until the fork, and keep their reduction in a register
   always_comb begin
-    reserved_o = '0;
+    reserved_next = '0;
+    for (int unsigned source = 0; source < Ports; source++) begin
+      held_next[source] = fork_i[source] ? '0 : (held_q[source] | won_i[source]);
+      reserved_next |= held_next[source];
+    end
+  end
+
+  always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
       for (int unsigned source = 0; source < Ports; source++) begin
         holder_o[port][source] = held_q[source][port];
       end
-      reserved_o[port] = |holder_o[port];
     end
   end
 
-  // Offer outputs that are free, unreserved and have room
-  always_comb begin
-    for (int unsigned source = 0; source < Ports; source++) begin
-      stage_request_o[source] = mask_q[source] & ~reserved_o & room_i &
-          {Ports{valid_q[source] && allowed_q[source]}};
-    end
-  end
+  assign reserved_o = reserved_q;
 
   assign stage_valid_o = valid_q;
+  assign stage_mask_o = mask_q;
+  assign stage_allowed_o = allowed_q;
   assign stage_age_o = age_q;
   assign stage_flit_o = flit_q;
 
-  // Fork once every output of the mask is held or won in this cycle
   always_comb begin
     for (int unsigned source = 0; source < Ports; source++) begin
-      for (int unsigned port = 0; port < Ports; port++) begin
-        won[source][port] = first_i[port][source] || second_i[port][source];
-      end
-      fork_o[source] = stage_offered_i[source] &&
-          ((held_q[source] | won[source] | ~mask_q[source]) == '1);
-      load_o[source] = head_valid_i[source] && head_multi_i[source] &&
-          (!valid_q[source] || fork_o[source]);
-      stays[source] = valid_q[source] && !fork_o[source];
+      stays[source] = valid_q[source] && !fork_i[source];
     end
   end
 
@@ -107,35 +100,35 @@ module imd_mcast #(
   // Update the stages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q   <= '0;
-      held_q    <= '0;
-      allowed_q <= '0;
-      age_q     <= '0;
-      older_q   <= '0;
+      valid_q    <= '0;
+      held_q     <= '0;
+      reserved_q <= '0;
+      allowed_q  <= '0;
+      age_q      <= '0;
+      older_q    <= '0;
     end else begin
+      reserved_q <= reserved_next;
+      held_q     <= held_next;
       for (int unsigned source = 0; source < Ports; source++) begin
-        if (load_o[source]) begin
+        if (load_i[source]) begin
           valid_q[source]   <= 1'b1;
-          held_q[source]    <= '0;
           allowed_q[source] <= !blocked_load[source];
           age_q[source]     <= '0;
-        end else if (fork_o[source]) begin
+        end else if (fork_i[source]) begin
           valid_q[source]   <= 1'b0;
-          held_q[source]    <= '0;
           allowed_q[source] <= 1'b0;
         end else begin
-          held_q[source] <= held_q[source] | (won[source] & {Ports{stage_offered_i[source]}});
           allowed_q[source] <= valid_q[source] && !blocked_stay[source];
           if (valid_q[source] && age_q[source] != AgeMax) begin
             age_q[source] <= age_q[source] + 1'b1;
           end
         end
         for (int unsigned other = 0; other < Ports; other++) begin
-          if (load_o[source]) begin
+          if (load_i[source]) begin
             older_q[source][other] <= (other != source) &&
-                (stays[other] || (load_o[other] && other < source));
+                (stays[other] || (load_i[other] && other < source));
           end else begin
-            older_q[source][other] <= older_q[source][other] && stays[other] && !load_o[other];
+            older_q[source][other] <= older_q[source][other] && stays[other] && !load_i[other];
           end
         end
       end
@@ -144,7 +137,7 @@ module imd_mcast #(
 
   always_ff @(posedge clk) begin
     for (int unsigned source = 0; source < Ports; source++) begin
-      if (load_o[source]) begin
+      if (load_i[source]) begin
         flit_q[source] <= head_flit_i[source];
         mask_q[source] <= head_dest_i[source];
       end
@@ -160,7 +153,7 @@ module imd_mcast #(
     for (int unsigned source = 0; source < Ports; source++) begin
       collecting[source] = valid_q[source] && (allowed_q[source] || held_q[source] != '0);
       for (int unsigned port = 0; port < Ports; port++) begin
-        stage_won[port][source] = won[source][port] && stage_offered_i[source];
+        stage_won[port][source] = won_i[source][port];
       end
       for (int unsigned other = 0; other < Ports; other++) begin
         overlap[source][other] = (other != source) && collecting[source] && collecting[other] &&
@@ -172,6 +165,8 @@ module imd_mcast #(
   for (genvar port = 0; port < Ports; port++) begin : g_check
     one_holder_a :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(holder_o[port]));
+    reserved_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n) reserved_q[port] == |holder_o[port]);
     held_in_mask_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      (held_q[port] & ~mask_q[port]) == '0);
@@ -183,8 +178,20 @@ module imd_mcast #(
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stage_won[port]));
     no_overlapping_collectors_a :
     assert property (@(posedge clk) disable iff (!rst_n) overlap[port] == '0);
-    stage_offer_only_valid_a :
-    assert property (@(posedge clk) disable iff (!rst_n) stage_offered_i[port] |-> valid_q[port]);
+    allowed_only_valid_a :
+    assert property (@(posedge clk) disable iff (!rst_n) allowed_q[port] |-> valid_q[port]);
+    won_requested_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (won_i[port] & ~(mask_q[port] & ~reserved_q)) == '0 &&
+                     (won_i[port] == '0 || allowed_q[port]));
+    fork_complete_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     fork_i[port] |-> valid_q[port] &&
+                                      (mask_q[port] & ~held_q[port] & ~won_i[port]) == '0);
+    load_free_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     load_i[port] |-> head_valid_i[port] && head_multi_i[port] &&
+                                      (!valid_q[port] || fork_i[port]));
   end
 `endif
 

@@ -63,7 +63,8 @@ module imd_router #(
   logic   [   Ports-1:0]                               offer_valid;
   logic   [   Ports-1:0][ChannelW-1:0]                 offer_channel;
   logic   [   Ports-1:0][   Ports-1:0]                 offer_dest;
-  logic   [   Ports-1:0][    AgeW-1:0]                 offer_age;
+  logic   [   Ports-1:0][Channels-1:0][      AgeW-1:0] channel_age;
+  logic   [   Ports-1:0][      AgeW-1:0]               bulk_age;
   logic   [   Ports-1:0][   Ports-1:0]                 older;
   logic   [   Ports-1:0][   Ports-1:0]                 same_age;
 
@@ -89,6 +90,9 @@ module imd_router #(
   // Traversal
   logic   [   Ports-1:0][         1:0]                 grant_valid;
   logic   [   Ports-1:0][         1:0][  ChannelW-1:0] grant_channel;
+  logic   [   Ports-1:0][Channels-1:0]                 land_one;
+  logic   [   Ports-1:0][Channels-1:0]                 land_two;
+  logic   [   Ports-1:0][         1:0]                 land_total;
   logic   [   Ports-1:0][         1:0][     Ports-1:0] select_q;
   flit_t  [   Ports-1:0][         1:0]                 write_flit;
   logic   [   Ports-1:0][Channels-1:0]                 room;
@@ -158,7 +162,8 @@ module imd_router #(
 
       // Offer only heads whose output queue has room; a multicast head offers from its stage
       if (Multicast && channel == BulkChannel) begin : g_bulk
-        assign eligible[port][channel] = stage_valid[port] ? |stage_request[port] :
+        assign eligible[port][channel] = stage_valid[port] ?
+            |(stage_request[port] & room_by_channel[channel]) :
             head_valid[port][channel] && !head[port][channel].multi &&
             |(head[port][channel].dest & room_by_channel[channel]);
       end else begin : g_plain
@@ -210,16 +215,16 @@ module imd_router #(
       logic prefer_q;
       logic take_bulk;
 
+      logic bulk_older;
+
+      // Compare the channel ages from registers, ahead of eligibility
       always_comb begin
-        if (eligible[port][0] && eligible[port][1]) begin
-          if (age_q[port][0] != age_q[port][1]) begin
-            take_bulk = (age_q[port][1] > age_q[port][0]);
-          end else begin
-            take_bulk = prefer_q;
-          end
+        if (channel_age[port][0] != channel_age[port][1]) begin
+          bulk_older = (channel_age[port][1] > channel_age[port][0]);
         end else begin
-          take_bulk = eligible[port][1];
+          bulk_older = prefer_q;
         end
+        take_bulk = (eligible[port][0] && eligible[port][1]) ? bulk_older : eligible[port][1];
       end
 
       assign offer_channel[port] = take_bulk;
@@ -237,9 +242,19 @@ module imd_router #(
     assign offer_valid[port] = |eligible[port];
     assign stage_offered[port] = offer_valid[port] && stage_valid[port] &&
         (offer_channel[port] == ChannelW'(BulkChannel));
-    assign offer_dest[port] = stage_offered[port] ? stage_request[port] :
+    assign offer_dest[port] = stage_offered[port] ?
+        (stage_request[port] & room_by_channel[BulkChannel]) :
         head[port][offer_channel[port]].dest;
-    assign offer_age[port] = stage_offered[port] ? stage_age[port] : age_q[port][offer_channel[port]];
+  end
+
+  // Age each channel's offer, which for the bulk channel is the stage while one waits
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        channel_age[port][channel] = (channel == BulkChannel) ? bulk_age[port] :
+            age_q[port][channel];
+      end
+    end
   end
 
   // Replicate multicast flits in the request network only
@@ -248,6 +263,10 @@ module imd_router #(
     logic  [Ports-1:0]            bulk_multi;
     logic  [Ports-1:0][Ports-1:0] bulk_dest;
     row_t  [Ports-1:0]            bulk_row;
+    logic  [Ports-1:0][Ports-1:0] stage_mask;
+    logic  [Ports-1:0]            stage_allowed;
+    logic  [Ports-1:0][Ports-1:0] stage_need;
+    logic  [Ports-1:0][Ports-1:0] stage_won;
 
     always_comb begin
       for (int unsigned port = 0; port < Ports; port++) begin
@@ -257,6 +276,58 @@ module imd_router #(
         bulk_row[port]   = read_row_q[port][BulkChannel];
       end
     end
+
+    // Offer the outputs of a stage's mask that no stage holds, while it may collect
+    always_comb begin
+      for (int unsigned source = 0; source < Ports; source++) begin
+        stage_request[source] = stage_mask[source] & ~reserved &
+            {Ports{stage_allowed[source]}};
+        for (int unsigned port = 0; port < Ports; port++) begin
+          stage_need[source][port] = stage_mask[source][port] && !holder[port][source];
+        end
+      end
+    end
+
+    // Fork a stage in the cycle it wins the last output of its mask, and load the next
+    // multicast head into a stage that is empty or forks
+    always_comb begin
+      for (int unsigned source = 0; source < Ports; source++) begin
+        for (int unsigned port = 0; port < Ports; port++) begin
+          stage_won[source][port] = stage_offered[source] &&
+              (first[port][source] || second[port][source]);
+        end
+        stage_fork[source] = stage_offered[source] &&
+            ((stage_need[source] & ~stage_won[source]) == '0);
+        stage_load[source] = bulk_valid[source] && bulk_multi[source] &&
+            (!stage_valid[source] || stage_fork[source]);
+      end
+    end
+
+    // Keep the age of each input's bulk offer, the stage's while one waits and the FIFO head's
+    // otherwise, in a register of its own, so the stage's valid does not fan out into every age
+    // comparison
+    logic [Ports-1:0][AgeW-1:0] bulk_age_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bulk_age_q <= '0;
+      end else begin
+        for (int unsigned port = 0; port < Ports; port++) begin
+          if (stage_load[port]) begin
+            bulk_age_q[port] <= '0;
+          end else if (stage_valid[port] && !stage_fork[port]) begin
+            bulk_age_q[port] <= (stage_age[port] == AgeMax) ? AgeMax : stage_age[port] + 1'b1;
+          end else if (pop[port][BulkChannel] || !head_valid[port][BulkChannel]) begin
+            bulk_age_q[port] <= '0;
+          end else begin
+            bulk_age_q[port] <= (age_q[port][BulkChannel] == AgeMax) ? AgeMax :
+                age_q[port][BulkChannel] + 1'b1;
+          end
+        end
+      end
+    end
+
+    assign bulk_age = bulk_age_q;
 
     // The stage holds the buffer row of its flit, which stays unwritten until the fork
     imd_mcast #(
@@ -270,20 +341,24 @@ module imd_router #(
         .head_multi_i   (bulk_multi),
         .head_dest_i    (bulk_dest),
         .head_flit_i    (bulk_row),
-        .room_i         (room_by_channel[BulkChannel]),
-        .stage_offered_i(stage_offered),
-        .first_i        (first),
-        .second_i       (second),
+        .load_i         (stage_load),
+        .fork_i         (stage_fork),
+        .won_i          (stage_won),
         .stage_valid_o  (stage_valid),
-        .stage_request_o(stage_request),
+        .stage_mask_o   (stage_mask),
+        .stage_allowed_o(stage_allowed),
         .stage_age_o    (stage_age),
         .stage_flit_o   (stage_row),
-        .load_o         (stage_load),
-        .fork_o         (stage_fork),
         .reserved_o     (reserved),
         .holder_o       (holder)
     );
   end else begin : g_unicast
+    always_comb begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        bulk_age[port] = age_q[port][BulkChannel];
+      end
+    end
+
     assign stage_valid = '0;
     assign stage_request = '0;
     assign stage_age = '0;
@@ -294,12 +369,26 @@ module imd_router #(
     assign holder = '0;
   end
 
-  // Compare ages once for all outputs
+  // Compare ages once for all outputs, for every pair of channels from the age registers, so the
+  // channel picks only select among the results
+  logic [Ports-1:0][Ports-1:0][Channels-1:0][Channels-1:0] older_by_channel;
+  logic [Ports-1:0][Ports-1:0][Channels-1:0][Channels-1:0] same_by_channel;
+
   always_comb begin
     for (int unsigned loser = 0; loser < Ports; loser++) begin
       for (int unsigned winner = 0; winner < Ports; winner++) begin
-        older[loser][winner] = (offer_age[winner] > offer_age[loser]);
-        same_age[loser][winner] = (winner != loser) && (offer_age[winner] == offer_age[loser]);
+        for (int unsigned lose_channel = 0; lose_channel < Channels; lose_channel++) begin
+          for (int unsigned win_channel = 0; win_channel < Channels; win_channel++) begin
+            older_by_channel[loser][winner][lose_channel][win_channel] =
+                (channel_age[winner][win_channel] > channel_age[loser][lose_channel]);
+            same_by_channel[loser][winner][lose_channel][win_channel] = (winner != loser) &&
+                (channel_age[winner][win_channel] == channel_age[loser][lose_channel]);
+          end
+        end
+        older[loser][winner] =
+            older_by_channel[loser][winner][offer_channel[loser]][offer_channel[winner]];
+        same_age[loser][winner] =
+            same_by_channel[loser][winner][offer_channel[loser]][offer_channel[winner]];
       end
     end
   end
@@ -380,6 +469,47 @@ module imd_router #(
     end
   end
 
+  // Bound the flits that can land at each output from the requests, ahead of the arbiters, so
+  // the room is prepared beside the allocation. A stage grant counts as landing, and an output
+  // held by a stage counts its fork in every cycle, so the room can be short for a cycle.
+  localparam int unsigned Leaves = 1 << $clog2(Ports);
+
+  // Find two set bits with a balanced tree, which keeps the test shallow
+  function automatic logic at_least_two(logic [Ports-1:0] bits);
+    logic [Leaves-1:0] any;
+    logic [Leaves-1:0] two;
+    any = Leaves'(bits);
+    two = '0;
+    for (int unsigned width = Leaves / 2; width >= 1; width = width / 2) begin
+      for (int unsigned index = 0; index < width; index++) begin
+        two[index] = two[2*index] || two[2*index+1] || (any[2*index] && any[2*index+1]);
+        any[index] = any[2*index] || any[2*index+1];
+      end
+    end
+    return two[0];
+  endfunction
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      logic [Channels-1:0][Ports-1:0] on_channel;
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        for (int unsigned source = 0; source < Ports; source++) begin
+          on_channel[channel][source] = request[port][source] &&
+              ((Channels == 1) || (offer_channel[source] == ChannelW'(channel)));
+        end
+        if (reserved[port]) begin
+          land_one[port][channel] = |on_channel[channel] || (channel == BulkChannel);
+          land_two[port][channel] = |on_channel[channel] && (channel == BulkChannel);
+        end else begin
+          land_one[port][channel] = |on_channel[channel];
+          land_two[port][channel] = at_least_two(on_channel[channel]);
+        end
+      end
+      land_total[port][0] = |request[port] || reserved[port];
+      land_total[port][1] = reserved[port] ? |request[port] : at_least_two(request[port]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       select_q       <= '0;
@@ -419,6 +549,9 @@ module imd_router #(
         .rst_n          (rst_n),
         .grant_valid_i  (grant_valid[port]),
         .grant_channel_i(grant_channel[port]),
+        .land_one_i     (land_one[port]),
+        .land_two_i     (land_two[port]),
+        .land_total_i   (land_total[port]),
         .write_flit_i   (write_flit[port]),
         .room_o         (room[port]),
         .out_valid_o    (out_valid_o[port]),
@@ -556,6 +689,13 @@ module imd_router #(
     grant_offered_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      ((first[port] | second[port]) & ~request[port]) == '0);
+  end
+
+  for (genvar port = 0; port < Ports; port++) begin : g_age_check
+    bulk_age_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     bulk_age[port] == (stage_valid[port] ? stage_age[port] :
+                                        age_q[port][BulkChannel]));
   end
 
   multicast_two_channels_a :

@@ -13,6 +13,10 @@ module imd_router_output #(
     input  logic  [         1:0]               grant_valid_i,
     input  logic  [         1:0][ChannelW-1:0] grant_channel_i,
     input  flit_t [         1:0]               write_flit_i,
+    // Bounds on the grants of this cycle for the room, one or two per channel and in total
+    input  logic  [Channels-1:0]               land_one_i,
+    input  logic  [Channels-1:0]               land_two_i,
+    input  logic  [         1:0]               land_total_i,
     output logic  [Channels-1:0]               room_o,
     output logic                               out_valid_o,
     output logic  [ChannelW-1:0]               out_channel_o,
@@ -57,9 +61,8 @@ module imd_router_output #(
   logic   [Channels-1:0][  CountW-1:0]  count;
   logic   [Channels-1:0][  ClaimW-1:0]  claimed;
   logic   [Channels-1:0][  ClaimW-1:0]  count_next;
-  logic   [Channels-1:0][         1:0]  lands_next;
   logic   [Channels-1:0][         2:0]  fits_next;
-  logic                                 banks_have_room;
+  logic   [         2:0]                banks_have_room;
   logic   [Channels-1:0]                room_q;
   logic   [         1:0]                write_valid_q;
   logic   [         1:0][ChannelW-1:0]  write_channel_q;
@@ -223,27 +226,27 @@ module imd_router_output #(
   // both grant slots may pick one channel and a pair lands in both banks. The room of the next
   // cycle is prepared from the next counts for each number of grants landing, and the grants of
   // this cycle pick one at the end, which keeps the room computation off the allocation path.
+  // The bounds on this cycle's grants pick the room, so it can be short for a cycle when fewer
+  // flits land than the bounds allow.
   always_comb begin
     primary_next = (bank_used_next[0] > bank_used_next[1]);
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       bank_fits_one[bank] = (bank_used_next[bank] < RowCountW'(Rows));
       bank_fits_two[bank] = (bank_used_next[bank] + 1'b1 < RowCountW'(Rows));
-      bank_lands_next[bank] = (primary_next == 1'(bank)) ? |grant_valid_i : &grant_valid_i;
     end
-    banks_have_room = 1'b1;
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      banks_have_room &= bank_lands_next[bank] ? bank_fits_two[bank] : bank_fits_one[bank];
+    for (int unsigned landing = 0; landing <= 2; landing++) begin
+      banks_have_room[landing] = 1'b1;
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        bank_lands_next[bank] = (primary_next == 1'(bank)) ? (landing > 0) : (landing == 2);
+        banks_have_room[landing] &= bank_lands_next[bank] ? bank_fits_two[bank] :
+            bank_fits_one[bank];
+      end
     end
     for (int unsigned channel = 0; channel < Channels; channel++) begin
       count_next[channel] = claimed[channel] - ClaimW'(send[channel]);
       for (int unsigned landing = 0; landing <= 2; landing++) begin
         fits_next[channel][landing] = (count_next[channel] + ClaimW'(landing + 2) <=
             ClaimW'(ChannelLimit));
-      end
-      lands_next[channel] = '0;
-      for (int unsigned slot = 0; slot < 2; slot++) begin
-        lands_next[channel] += 2'(grant_valid_i[slot] &&
-            (grant_channel_i[slot] == ChannelW'(channel)));
       end
     end
   end
@@ -253,7 +256,10 @@ module imd_router_output #(
       room_q <= '1;
     end else begin
       for (int unsigned channel = 0; channel < Channels; channel++) begin
-        room_q[channel] <= fits_next[channel][lands_next[channel]] && banks_have_room;
+        room_q[channel] <= (land_two_i[channel] ? fits_next[channel][2] :
+                            land_one_i[channel] ? fits_next[channel][1] : fits_next[channel][0]) &&
+            (land_total_i[1] ? banks_have_room[2] :
+             land_total_i[0] ? banks_have_room[1] : banks_have_room[0]);
       end
     end
   end
@@ -310,6 +316,42 @@ module imd_router_output #(
   int queued;
   int banked;
   logic [Channels-1:0] room_now;
+  logic                land_exact_q;
+  int                  landed         [Channels];
+  int                  bound          [Channels];
+  int                  landed_total;
+  int                  bound_total;
+  logic                land_covered;
+  logic                land_exact;
+
+  // Compare the bounds with the grants, and note the cycles whose room they prepared exactly
+  always_comb begin
+    land_covered = 1'b1;
+    land_exact = 1'b1;
+    landed_total = int'(grant_valid_i[0]) + int'(grant_valid_i[1]);
+    bound_total = land_total_i[1] ? 2 : int'(land_total_i[0]);
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      landed[channel] = 0;
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        if (grant_valid_i[slot] && grant_channel_i[slot] == ChannelW'(channel)) begin
+          landed[channel]++;
+        end
+      end
+      bound[channel] = land_two_i[channel] ? 2 : int'(land_one_i[channel]);
+      land_covered &= landed[channel] <= bound[channel];
+      land_exact &= landed[channel] == bound[channel];
+    end
+    land_covered &= landed_total <= bound_total;
+    land_exact &= landed_total == bound_total;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_exact_q <= 1'b1;
+    end else begin
+      land_exact_q <= land_exact;
+    end
+  end
 
   // Work the room out again from the present state, which the prepared room must match
   always_comb begin
@@ -330,8 +372,12 @@ module imd_router_output #(
 
   even_entries_a :
   assert property (@(posedge clk) (Entries % Banks) == 0);
+  room_safe_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (room_q & ~room_now) == '0);
   room_exact_a :
-  assert property (@(posedge clk) disable iff (!rst_n) room_q == room_now);
+  assert property (@(posedge clk) disable iff (!rst_n) land_exact_q |-> room_q == room_now);
+  land_covers_a :
+  assert property (@(posedge clk) disable iff (!rst_n) land_covered);
   send_onehot_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(send));
   send_ready_a :

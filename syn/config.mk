@@ -20,12 +20,11 @@ UNIT_TOP_ctrl := imd_ctrl
 UNIT_TOP_scope := imd_scope
 UNIT_TOP_txbar := imd_txbar
 UNIT_TOP_bulk := imd_bulk
-UNIT_TOP_mcast := imd_mcast
+UNIT_TOP_mcast := imd_mcast_unit
 UNIT_TOP_cbar := imd_cbar
 UNIT_TOP_node := imd_node
 UNIT_TOP_top := imd_top
 UNIT_PARAMS_req_router = Ports $(BUILD_PORTS) Channels 2 Multicast 1
-UNIT_PARAMS_mcast = Ports $(BUILD_PORTS)
 
 # Target parts for make pnr. The flit heads and the response slots default to the ordered
 # queue, and the wrappers under syn/ set the other queues and the ingress entry type.
@@ -48,7 +47,7 @@ export DESIGN_NAME = $(UNIT_TOP_$(SYNTH_UNIT))
 export DESIGN_NICKNAME = imd
 export FLOW_VARIANT = $(SYNTH_UNIT)
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REPO_DIR)/rtl/imd.f)) \
-  $(SYN_DIR)/imd_rsp_router.sv $(addprefix $(SYN_DIR)/,imd_target_ingress_unit.sv \
+  $(SYN_DIR)/imd_rsp_router.sv $(SYN_DIR)/imd_mcast_unit.sv $(addprefix $(SYN_DIR)/,imd_target_ingress_unit.sv \
   imd_target_flit_bulk.sv imd_target_flit_own.sv imd_target_rsp_own.sv)
 export VERILOG_DEFINES = -D IMD_ASAP7_MACROS $(BUILD_DEFINES)
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(SYNTH_UNIT))

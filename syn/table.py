@@ -14,7 +14,7 @@ TOPS = {
     "scope": "imd_scope",
     "txbar": "imd_txbar",
     "bulk": "imd_bulk",
-    "mcast": "imd_mcast",
+    "mcast": "imd_mcast_unit",
     "cbar": "imd_cbar",
 }
 MACRO = re.compile(r"fake(?:ram7|regfile)_(\d+)x(\d+)$")

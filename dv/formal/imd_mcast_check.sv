@@ -11,15 +11,13 @@ module imd_mcast_check #(
     input logic  [Ports-1:0]            head_multi_i,
     input logic  [Ports-1:0][Ports-1:0] head_dest_i,
     input flit_t [Ports-1:0]            head_flit_i,
-    input logic  [Ports-1:0]            room_i,
-    input logic  [Ports-1:0]            stage_offered_i,
-    input logic  [Ports-1:0][Ports-1:0] first_i,
-    input logic  [Ports-1:0][Ports-1:0] second_i,
+    input logic  [Ports-1:0]            load_i,
+    input logic  [Ports-1:0]            fork_i,
+    input logic  [Ports-1:0][Ports-1:0] won_i,
     input logic  [Ports-1:0]            stage_valid_o,
-    input logic  [Ports-1:0][Ports-1:0] stage_request_o,
+    input logic  [Ports-1:0][Ports-1:0] stage_mask_o,
+    input logic  [Ports-1:0]            stage_allowed_o,
     input flit_t [Ports-1:0]            stage_flit_o,
-    input logic  [Ports-1:0]            load_o,
-    input logic  [Ports-1:0]            fork_o,
     input logic  [Ports-1:0]            reserved_o,
     input logic  [Ports-1:0][Ports-1:0] holder_o
 );
@@ -32,18 +30,18 @@ module imd_mcast_check #(
   flit_t [Ports-1:0]            flit_q;
   logic  [Ports-1:0][Ports-1:0] before_q;
   logic  [Ports-1:0][WaitW-1:0] wait_q;
+  logic  [Ports-1:0][Ports-1:0] held_q;
 
-  logic  [Ports-1:0][Ports-1:0] won;
+  logic  [Ports-1:0][Ports-1:0] request;
   logic  [Ports-1:0][Ports-1:0] overlap;
   logic  [Ports-1:0]            blocked;
   logic  [Ports-1:0]            served;
   logic  [Ports-1:0]            free;
 
+  // Work out each stage's request as the router does
   always_comb begin
     for (int source = 0; source < Ports; source++) begin
-      for (int port = 0; port < Ports; port++) begin
-        won[source][port] = stage_offered_i[source] && (first_i[port][source] || second_i[port][source]);
-      end
+      request[source] = stage_mask_o[source] & ~reserved_o & {Ports{stage_allowed_o[source]}};
     end
   end
 
@@ -61,13 +59,12 @@ module imd_mcast_check #(
     end
   end
 
-  // Count the cycles a stage waits with its outputs free and every request granted
+  // Count the cycles a stage waits unblocked with every request granted; an output without room
+  // is never granted, so it keeps the stage from counting
   always_comb begin
     for (int source = 0; source < Ports; source++) begin
-      served[source] = (stage_request_o[source] == '0) ||
-          (stage_offered_i[source] && (stage_request_o[source] & ~won[source]) == '0);
-      free[source] = valid_q[source] && !blocked[source] && served[source] &&
-          (mask_q[source] & ~room_i) == '0;
+      served[source] = (request[source] & ~won_i[source]) == '0;
+      free[source] = valid_q[source] && !blocked[source] && served[source];
     end
   end
 
@@ -76,14 +73,19 @@ module imd_mcast_check #(
       valid_q  <= '0;
       before_q <= '0;
       wait_q   <= '0;
+      held_q   <= '0;
     end else begin
       for (int source = 0; source < Ports; source++) begin
-        if (load_o[source]) begin
+        if (load_i[source]) begin
           valid_q[source] <= 1'b1;
-        end else if (fork_o[source]) begin
+          held_q[source]  <= '0;
+        end else if (fork_i[source]) begin
           valid_q[source] <= 1'b0;
+          held_q[source]  <= '0;
+        end else begin
+          held_q[source] <= held_q[source] | won_i[source];
         end
-        if (free[source] && !fork_o[source] && !load_o[source]) begin
+        if (free[source] && !fork_i[source] && !load_i[source]) begin
           if (wait_q[source] != '1) begin
             wait_q[source] <= wait_q[source] + 1'b1;
           end
@@ -91,10 +93,10 @@ module imd_mcast_check #(
           wait_q[source] <= '0;
         end
         for (int other = 0; other < Ports; other++) begin
-          if (load_o[other]) begin
+          if (load_i[other]) begin
             before_q[source][other] <= (source != other) &&
-                ((valid_q[source] && !fork_o[source]) || (load_o[source] && source < other));
-          end else if (load_o[source]) begin
+                ((valid_q[source] && !fork_i[source]) || (load_i[source] && source < other));
+          end else if (load_i[source]) begin
             before_q[source][other] <= 1'b0;
           end
         end
@@ -104,7 +106,7 @@ module imd_mcast_check #(
 
   always_ff @(posedge clk) begin
     for (int source = 0; source < Ports; source++) begin
-      if (load_o[source]) begin
+      if (load_i[source]) begin
         mask_q[source] <= head_dest_i[source];
         flit_q[source] <= head_flit_i[source];
       end
@@ -116,18 +118,8 @@ module imd_mcast_check #(
 
   always_comb begin
     allocator_legal = 1'b1;
-    for (int port = 0; port < Ports; port++) begin
-      if (($countones(
-              first_i[port]
-          ) > 1) || ($countones(
-              second_i[port]
-          ) > 1) || (first_i[port] & second_i[port]) != '0) begin
-        allocator_legal = 1'b0;
-      end
-    end
     for (int source = 0; source < Ports; source++) begin
-      if (stage_offered_i[source] && (!stage_valid_o[source] || stage_request_o[source] == '0 ||
-                                      (won[source] & ~stage_request_o[source]) != '0)) begin
+      if ((won_i[source] & ~request[source]) != '0) begin
         allocator_legal = 1'b0;
       end
       if (head_valid_i[source] && head_multi_i[source] && ($countones(
@@ -154,15 +146,20 @@ module imd_mcast_check #(
     for (int source = 0; source < Ports; source++) begin
       if (stage_valid_o[source] != valid_q[source] ||
           (valid_q[source] && stage_flit_o[source] != flit_q[source]) ||
-          (load_o[source] && valid_q[source] && !fork_o[source]) ||
-          (fork_o[source] && !valid_q[source])) begin
+          (load_i[source] && valid_q[source] && !fork_i[source]) ||
+          (valid_q[source] && stage_mask_o[source] != mask_q[source]) ||
+          (stage_allowed_o[source] && !valid_q[source]) ||
+          (fork_i[source] && !valid_q[source])) begin
         mcast_stage = 1'b0;
       end
-      if (fork_o[source] && (mask_q[source] & ~(holder_o_column(source) | won[source])) != '0) begin
+      if (fork_i[source] && (mask_q[source] & ~(holder_o_column(source) | won_i[source])) != '0) begin
         mcast_fork_held = 1'b0;
       end
-      if (blocked[source] && (fork_o[source] || holder_o_column(source) != '0)) begin
+      if (blocked[source] && (fork_i[source] || holder_o_column(source) != '0)) begin
         mcast_older_first = 1'b0;
+      end
+      if (holder_o_column(source) != held_q[source]) begin
+        mcast_one_holder = 1'b0;
       end
       if (int'(wait_q[source]) >= Bound) begin
         mcast_bound = 1'b0;
@@ -213,24 +210,32 @@ module imd_mcast_check #(
     mcast_flit_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      valid_q[source] |-> stage_flit_o[source] == flit_q[source]);
+    mcast_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n) holder_o_column(source) == held_q[source]);
+    mcast_mask_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     valid_q[source] |-> stage_mask_o[source] == mask_q[source]);
+    mcast_allowed_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     stage_allowed_o[source] |-> valid_q[source]);
     mcast_no_overwrite_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     load_o[source] && valid_q[source] |-> fork_o[source]);
+                     load_i[source] && valid_q[source] |-> fork_i[source]);
     mcast_fork_held_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     fork_o[source] |->
+                     fork_i[source] |->
                      valid_q[source] &&
                      (mask_q[source] & ~(holder_o_column(
         source
-    ) | won[source])) == '0);
+    ) | won_i[source])) == '0);
     mcast_older_first_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     blocked[source] |-> !fork_o[source] && holder_o_column(
+                     blocked[source] |-> !fork_i[source] && holder_o_column(
         source
     ) == '0);
     mcast_bound_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     free[source] && wait_q[source] == WaitW'(Bound - 1) |-> fork_o[source]);
+                     free[source] && wait_q[source] == WaitW'(Bound - 1) |-> fork_i[source]);
   end
 
   for (genvar port = 0; port < Ports; port++) begin : g_output
