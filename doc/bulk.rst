@@ -30,13 +30,19 @@ then word ``n`` of the destination packet, so realignment costs no logic
 beyond the address add, and the 32 words always fall on 32 different banks
 (16 banks take two waves).
 
+The engine sends each read as a packet read (``lmem_read_t``), which holds
+only the start word and the mask of active 16-byte chunks, and
+``imd_lmem_mux`` expands it into the warp request of the target's local
+port. The read waits in an output register until the multiplexer takes it.
+
 Each read pushes a descriptor (copy, destination mask, sector, the eight
 active 16-byte chunks, last packet) into a four-entry queue, and the read
 data comes back in order into a four-entry packet buffer. A read is issued
 only while the descriptor queue has room, so the buffer always takes the
 response and the local port never waits on the engine. The sender emits
 the flits of the head packet that hold at least one chunk, one per cycle,
-and marks ``copy_last`` on the last flit of the last packet.
+through a link register, and marks ``copy_last`` on the last flit of the
+last packet.
 
 .. list-table:: Copy table entry
    :header-rows: 1
@@ -56,6 +62,9 @@ and marks ``copy_last`` on the last flit of the last packet.
      - Barrier of every flit, in 8-byte units
    * - status
      - ``StOk`` or the first failure seen
+
+Every output of the engine is driven from a register, and no input
+reaches an output through logic alone.
 
 Completion
 ==========
@@ -87,9 +96,12 @@ Ports
    * - ``done_valid_o``, ``done_ready_i``, ``done_o``
      - out
      - One completion beat per copy
-   * - ``read_*``
+   * - ``read_valid_o``, ``read_ready_i``, ``read_o``
      - out
-     - Packet reads to ``imd_lmem_mux`` and their responses
+     - Packet reads (``lmem_read_t``) to ``imd_lmem_mux``
+   * - ``read_rsp_valid_i``, ``read_rsp_i``
+     - in
+     - Read data, in read order, taken at once
    * - ``net_valid_o``, ``net_ready_i``, ``net_flit_o``
      - out
      - Bulk-channel flits
@@ -98,7 +110,8 @@ Ports
      - Bulk acknowledgments, taken at once
    * - ``count_valid_o``, ``count_mask_o``
      - out
-     - A copy that passed its checks, once, with its physical mask
+     - A copy that passed its checks, once, one cycle after the checks, with
+       its physical mask
    * - ``acked_valid_o``, ``acked_source_o``, ``acked_epoch_o``
      - out
      - One pulse per acknowledgment, one cycle after it, with the copy's epoch
@@ -110,7 +123,8 @@ Ports
      - Destinations being exited
    * - ``busy_dest_o``
      - out
-     - Pending destinations of begun copies
+     - Pending destinations of begun copies, from the cycle after the copy
+       begins until the cycle after the last acknowledgment
    * - ``idle_o``, ``copy_busy_o``, ``copy_start_o``
      - out
      - No copy, command or flit in the engine, and the watchdog view
@@ -123,6 +137,29 @@ target's local port, rotating when both wait, and keeps an eight-entry
 owner FIFO so each response goes back to its requester in order. Both
 requesters wait while an own-rank flit is between the ports, and neither is
 accepted while the owner FIFO is full.
+
+The merged request enters a two-entry FIFO whose output drives the
+target's local port, so the port is driven from registers and the ready
+toward both requesters comes from the FIFO count. This adds one cycle to
+every local-port access and every packet read. The remote load path does
+not pass through it.
+
+.. list-table:: Packet read expansion
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field of ``lmem_req_t``
+     - Value for lane ``n``
+   * - ``write``
+     - 0
+   * - ``active[n]``
+     - ``chunks[n / 4]``
+   * - ``word[n]``
+     - ``start + n``
+   * - ``byte_en[n]``
+     - all four bytes
+   * - ``data[n]``
+     - 0
 
 In ``imd_node`` the ordered channel from the request agent and the bulk
 channel share the request link. Each has its own credit counter for the

@@ -8,7 +8,7 @@ module imd_bulk
   parameter type wrsp_t = imd_pkg::wrsp_t,
   parameter type req_flit_t = imd_pkg::req_flit_t,
   parameter type rsp_flit_t = imd_pkg::rsp_flit_t,
-  parameter type lmem_req_t = imd_pkg::lmem_req_t,
+  parameter type lmem_read_t = imd_pkg::lmem_read_t,
   parameter type lmem_rsp_t = imd_pkg::lmem_rsp_t
 ) (
   input  logic                    clk,
@@ -26,7 +26,7 @@ module imd_bulk
   // Packet reads through the local queue
   output logic                    read_valid_o,
   input  logic                    read_ready_i,
-  output lmem_req_t               read_o,
+  output lmem_read_t              read_o,
   input  logic                    read_rsp_valid_i,
   input  lmem_rsp_t               read_rsp_i,
   // Bulk channel
@@ -84,6 +84,7 @@ module imd_bulk
   // Command check stage
   logic                    check_valid_q;
   issue_cmd_t              check_q;
+  logic [Copies-1:0]       free_q;
   logic [Copies-1:0]       free;
   logic [Copies-1:0]       free_pick;
   logic [CopyW-1:0]        free_index;
@@ -117,6 +118,8 @@ module imd_bulk
   logic [WordOffsetW-1:0]  read_word;
   logic                    desc_ready;
   logic                    issue;
+  logic                    read_valid_q;
+  lmem_read_t              read_q;
 
   // Sender and completion
   logic                    poison;
@@ -131,9 +134,7 @@ module imd_bulk
 
   // Take one command at a time into the check stage
   always_comb begin
-    for (int unsigned copy = 0; copy < Copies; copy++) begin
-      free[copy] = (state_q[copy] == CopyFree);
-    end
+    free = free_q;
     free_pick = free & ~(free - 1'b1);
     free_index = '0;
     for (int unsigned copy = 0; copy < Copies; copy++) begin
@@ -141,7 +142,24 @@ module imd_bulk
     end
   end
 
-  assign cmd_ready_o = !check_valid_q && |free;
+  // Register the command ready from the next cycle's check stage and free entries
+  logic              cmd_ready_q;
+  logic [Copies-1:0] free_next;
+
+  always_comb begin
+    free_next = free_q & ~(free_pick & {Copies{check_write}});
+    free_next |= finish_pick & {Copies{done_load}};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_ready_q <= 1'b1;
+    end else begin
+      cmd_ready_q <= !(cmd_valid_i && cmd_ready_o) && (free_next != '0);
+    end
+  end
+
+  assign cmd_ready_o = cmd_ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,8 +228,17 @@ module imd_bulk
   end
 
   assign check_write = check_valid_q;
-  assign count_valid_o = check_write && (check_status == StOk);
-  assign count_mask_o = physical;
+
+  // Register the count toward the scope unit, which sees it long before the first acknowledgment
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_valid_o <= 1'b0;
+      count_mask_o  <= '0;
+    end else begin
+      count_valid_o <= check_write && (check_status == StOk);
+      count_mask_o  <= physical;
+    end
+  end
 
   // Pick the next copy to read, rotating, and skip copies held for an exit
   always_comb begin
@@ -247,18 +274,28 @@ module imd_bulk
     end
   end
 
-  always_comb begin
-    read_o       = '0;
-    read_o.write = 1'b0;
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      read_o.active[lane]  = chunks[lane/4];
-      read_o.word[lane]    = read_word + WordOffsetW'(lane);
-      read_o.byte_en[lane] = 4'hf;
+  // Issue a read into the output register, which also pushes its descriptor
+  assign issue = stream_valid_q && desc_ready && (!read_valid_q || read_ready_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else if (issue) begin
+      read_valid_q <= 1'b1;
+    end else if (read_ready_i) begin
+      read_valid_q <= 1'b0;
     end
   end
 
-  assign read_valid_o = stream_valid_q && desc_ready;
-  assign issue = read_valid_o && read_ready_i;
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      read_q.start  <= read_word;
+      read_q.chunks <= chunks;
+    end
+  end
+
+  assign read_valid_o = read_valid_q;
+  assign read_o = read_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,11 +350,13 @@ module imd_bulk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q   <= '{default: CopyFree};
+      free_q    <= '1;
       status_q  <= '{default: StOk};
       pending_q <= '0;
     end else begin
       if (check_write) begin
         state_q[free_index]   <= (check_status == StOk) ? CopyQueued : CopyDone;
+        free_q[free_index]    <= 1'b0;
         status_q[free_index]  <= check_status;
         pending_q[free_index] <= (check_status == StOk) ? physical : '0;
       end
@@ -339,6 +378,7 @@ module imd_bulk
       end
       if (done_load) begin
         state_q[finish_index] <= CopyFree;
+        free_q[finish_index]  <= 1'b1;
       end
     end
   end
@@ -394,20 +434,48 @@ module imd_bulk
     end
   end
 
-  // Report begun copies and activity
+  // Report begun copies and activity from registers. A copy that begins shows in the next cycle,
+  // as the state does, and an acknowledged destination clears one cycle after its state.
+  logic [MaxSms-1:0] busy_dest;
+  logic              idle;
+
   always_comb begin
-    busy_dest_o = '0;
+    busy_dest = '0;
     for (int unsigned copy = 0; copy < Copies; copy++) begin
-      copy_busy_o[copy] = (state_q[copy] != CopyFree);
       if (state_q[copy] inside {CopySending, CopyWaiting}) begin
-        busy_dest_o |= pending_q[copy];
+        busy_dest |= pending_q[copy];
       end
     end
-    copy_start_o = '0;
-    copy_start_o[free_index] = check_write;
+    if (start) begin
+      busy_dest |= pending_q[start_index];
+    end
   end
 
-  assign idle_o = (copy_busy_o == '0) && !check_valid_q && !done_valid_o && send_empty;
+  assign copy_busy_o = ~free_q;
+
+  // Register the watchdog's start pulse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_start_o <= '0;
+    end else begin
+      copy_start_o <= '0;
+      copy_start_o[free_index] <= check_write;
+    end
+  end
+
+  // Only an accepted command makes the engine busy, so the registered idle is never late to fall
+  assign idle = (free_q == '1) && !check_valid_q && !done_valid_o && send_empty && !read_valid_q &&
+      !(cmd_valid_i && cmd_ready_o);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_dest_o <= '0;
+      idle_o      <= 1'b1;
+    end else begin
+      busy_dest_o <= busy_dest;
+      idle_o      <= idle;
+    end
+  end
 
   // Fields a copy does not use
   assign unused_fields = ^{check_q.op, check_q.amo, check_q.size, check_q.active, check_q.scope,
@@ -419,6 +487,14 @@ module imd_bulk
 
 `ifndef SYNTHESIS
 
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_free_check
+    free_tracks_state_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     free_q[copy] == (state_q[copy] == CopyFree));
+  end
+  cmd_ready_now_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_ready_o == (!check_valid_q && free_q != '0));
   check_slot_free_a :
   assert property (@(posedge clk) disable iff (!rst_n) check_write |-> free[free_index]);
   ack_expected_a :
@@ -432,7 +508,7 @@ module imd_bulk
   assert property (@(posedge clk) disable iff (!rst_n)
                    stream_valid_q |-> state_q[stream_copy_q] == CopySending);
   read_has_lanes_a :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid_o |-> chunks != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid_o |-> read_q.chunks != '0);
   read_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    read_valid_o && !read_ready_i |=> read_valid_o && $stable(read_o));

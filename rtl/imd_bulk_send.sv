@@ -68,6 +68,8 @@ module imd_bulk_send
   logic               flit_final;
   logic [7:0]         flit_lanes;
   logic               send;
+  req_flit_t          flit_next;
+  logic               net_valid_q;
   logic               unused_poison_ready;
   logic               unused_poison_valid;
   logic [CountW-1:0]  unused_poison_count;
@@ -153,26 +155,44 @@ module imd_bulk_send
 
   // Form the flit
   always_comb begin
-    net_flit_o           = '0;
-    net_flit_o.dest      = desc.dest;
-    net_flit_o.source    = node_id_i;
-    net_flit_o.cluster   = cluster_i;
-    net_flit_o.op        = ReqBulk;
-    net_flit_o.sector    = desc.sector + SectorW'(flit);
-    net_flit_o.epoch     = desc.epoch;
-    net_flit_o.txbar_en  = desc.txbar_en;
-    net_flit_o.txbar     = desc.txbar;
-    net_flit_o.copy      = desc.copy;
-    net_flit_o.copy_last = desc.last && flit_final;
-    net_flit_o.data      = packet[8*flit+:8];
+    flit_next           = '0;
+    flit_next.dest      = desc.dest;
+    flit_next.source    = node_id_i;
+    flit_next.cluster   = cluster_i;
+    flit_next.op        = ReqBulk;
+    flit_next.sector    = desc.sector + SectorW'(flit);
+    flit_next.epoch     = desc.epoch;
+    flit_next.txbar_en  = desc.txbar_en;
+    flit_next.txbar     = desc.txbar;
+    flit_next.copy      = desc.copy;
+    flit_next.copy_last = desc.last && flit_final;
+    flit_next.data      = packet[8*flit+:8];
     for (int unsigned chunk = 0; chunk < 2; chunk++) begin
-      net_flit_o.byte_en[16*chunk+:16] = {16{desc.chunks[2*flit+chunk]}};
+      flit_next.byte_en[16*chunk+:16] = {16{desc.chunks[2*flit+chunk]}};
     end
   end
 
-  assign net_valid_o = desc_valid && packet_valid;
-  assign send = net_valid_o && net_ready_i;
+  // Move the flit into the link register whenever that register empties
+  assign send = desc_valid && packet_valid && (!net_valid_q || net_ready_i);
   assign desc_pop = send && flit_final;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      net_valid_q <= 1'b0;
+    end else if (send) begin
+      net_valid_q <= 1'b1;
+    end else if (net_ready_i) begin
+      net_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send) begin
+      net_flit_o <= flit_next;
+    end
+  end
+
+  assign net_valid_o = net_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,7 +211,7 @@ module imd_bulk_send
   end
 
   assign poison_copy_o = desc.copy;
-  assign empty_o = !desc_valid;
+  assign empty_o = !desc_valid && !net_valid_q;
 
 `ifndef SYNTHESIS
   packet_room_a :
@@ -201,7 +221,7 @@ module imd_bulk_send
   desc_has_bytes_a :
   assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> desc.chunks != '0);
   flit_has_bytes_a :
-  assert property (@(posedge clk) disable iff (!rst_n) net_valid_o |-> |flit_left);
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid && packet_valid |-> |flit_left);
   flit_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    net_valid_o && !net_ready_i |=> net_valid_o && $stable(net_flit_o));

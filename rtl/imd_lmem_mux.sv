@@ -1,12 +1,15 @@
 // Local port merge
 
 module imd_lmem_mux #(
-  parameter type         lmem_req_t = imd_pkg::lmem_req_t,
+  parameter type         lmem_req_t  = imd_pkg::lmem_req_t,
+  parameter type         lmem_read_t = imd_pkg::lmem_read_t,
   parameter type         lmem_rsp_t = imd_pkg::lmem_rsp_t,
   parameter int unsigned Pending    = 8
 ) (
   input  logic      clk,
   input  logic      rst_n,
+  // Take SM requests once the target has finished its sweep, in the cycle its own ready rises
+  input  logic      enable_i,
   // Hold both requesters while an own-rank flit is between the ports
   input  logic      hold_i,
   // SM local port
@@ -19,7 +22,7 @@ module imd_lmem_mux #(
   // Bulk engine packet reads; the engine reserves space, so it takes every response at once
   input  logic      bulk_req_valid_i,
   output logic      bulk_req_ready_o,
-  input  lmem_req_t bulk_req_i,
+  input  lmem_read_t bulk_req_i,
   output logic      bulk_rsp_valid_o,
   output lmem_rsp_t bulk_rsp_o,
   // Target local port
@@ -32,16 +35,24 @@ module imd_lmem_mux #(
 );
 
   localparam int unsigned CountW = $clog2(Pending + 1);
+  localparam int unsigned Lanes = $bits(sm_req_i.active);
+  localparam int unsigned WordW = $bits(bulk_req_i.start);
+  localparam int unsigned LanesPerChunk = Lanes / $bits(bulk_req_i.chunks);
 
   logic [1:0]        grant;
   logic              take_bulk;
   logic              open;
   logic              accept;
+  logic              out_ready;
+  logic              sm_valid;
+  lmem_req_t         bulk_req;
+  lmem_req_t         merged;
   logic              owner_ready;
   logic              owner_valid;
   logic              owner_bulk;
   logic [CountW-1:0] owner_count;
   logic              rsp_pop;
+  logic [1:0]        out_count;
 
   // Pick a requester, rotating when both wait
   imd_rr_arb #(
@@ -49,23 +60,49 @@ module imd_lmem_mux #(
   ) u_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .request_i({bulk_req_valid_i, sm_req_valid_i}),
-      .advance_i(accept && sm_req_valid_i && bulk_req_valid_i),
+      .request_i({bulk_req_valid_i, sm_valid}),
+      .advance_i(accept && sm_valid && bulk_req_valid_i),
       .grant_o  (grant)
   );
 
-  assign open = !hold_i && owner_ready;
-  assign take_bulk = grant[1];
+  // Expand a packet read into a warp request of consecutive words
+  always_comb begin
+    bulk_req = '0;
+    bulk_req.write = 1'b0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      bulk_req.active[lane]  = bulk_req_i.chunks[lane/LanesPerChunk];
+      bulk_req.word[lane]    = bulk_req_i.start + WordW'(lane);
+      bulk_req.byte_en[lane] = 4'hf;
+    end
+  end
 
-  assign target_req_valid_o = open && (sm_req_valid_i || bulk_req_valid_i);
-  assign target_req_o = take_bulk ? bulk_req_i : sm_req_i;
-  assign accept = target_req_valid_o && target_req_ready_i;
-  assign sm_req_ready_o = open && target_req_ready_i && !take_bulk;
-  assign bulk_req_ready_o = open && target_req_ready_i && take_bulk;
+  assign open = !hold_i && owner_ready && out_ready;
+  assign take_bulk = grant[1];
+  assign merged = take_bulk ? bulk_req : sm_req_i;
+  assign sm_valid = enable_i && sm_req_valid_i;
+  assign accept = open && (sm_valid || bulk_req_valid_i);
+  assign sm_req_ready_o = enable_i && open && !take_bulk;
+  assign bulk_req_ready_o = open && take_bulk;
+
+  // Register the request toward the target, with a second entry so the ready is registered too
+  imd_fifo #(
+    .entry_t(lmem_req_t),
+    .Depth(2)
+  ) u_out (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push_valid_i(accept),
+    .push_ready_o(out_ready),
+    .push_data_i(merged),
+    .pop_valid_o(target_req_valid_o),
+    .pop_ready_i(target_req_ready_i),
+    .pop_data_o(target_req_o),
+    .count_o(out_count)
+  );
 
   // The SM side is ready whenever the bulk side is not taken, so its own grant goes unread
   logic unused_sm_grant;
-  assign unused_sm_grant = grant[0];
+  assign unused_sm_grant = ^{grant[0], out_count};
 
   // Remember the owner of every accepted request
   imd_fifo #(

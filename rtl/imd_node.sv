@@ -148,7 +148,7 @@ module imd_node
   // Bulk engine, request-channel mux and local-port merge
   logic                    bulk_read_valid;
   logic                    bulk_read_ready;
-  lmem_req_t               bulk_read;
+  lmem_read_t              bulk_read;
   logic                    bulk_read_rsp_valid;
   lmem_rsp_t               bulk_read_rsp;
   logic                    bulk_net_valid;
@@ -320,10 +320,12 @@ module imd_node
   // Merge the SM's local port and the bulk reads; both wait while an own-rank flit is between the ports
   imd_lmem_mux #(
     .lmem_req_t(lmem_req_t),
+    .lmem_read_t(lmem_read_t),
     .lmem_rsp_t(lmem_rsp_t)
   ) u_lmem_mux (
     .clk(clk),
     .rst_n(rst_n),
+    .enable_i(init_done_o),
     .hold_i(own_hold),
     .sm_req_valid_i(lmem_req_valid_i),
     .sm_req_ready_o(lmem_req_ready_o),
@@ -353,7 +355,7 @@ module imd_node
     .wrsp_t(wrsp_t),
     .req_flit_t(req_flit_t),
     .rsp_flit_t(rsp_flit_t),
-    .lmem_req_t(lmem_req_t),
+    .lmem_read_t(lmem_read_t),
     .lmem_rsp_t(lmem_rsp_t)
   ) u_bulk (
     .clk(clk),

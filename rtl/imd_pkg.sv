@@ -257,6 +257,12 @@ package imd_pkg;
     logic [Lanes-1:0][31:0]            data;
   } lmem_req_t;
 
+  // Packet read of the bulk engine, 32 consecutive words in 16-byte chunks
+  typedef struct packed {
+    logic [WordOffsetW-1:0] start;
+    logic [7:0]             chunks;
+  } lmem_read_t;
+
   // Local shared-memory response
   typedef struct packed {
     logic [Lanes-1:0]       range_err;
