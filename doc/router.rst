@@ -101,8 +101,8 @@ sources, router and targets together.
 Pipeline
 ========
 
-A flit presented in cycle *t* is on ``out_valid_o`` in cycle *t* + 4 when
-nothing competes with it. The four stages are:
+A flit presented in cycle *t* is on ``out_valid_o`` in cycle *t* + 5 when
+nothing competes with it. The five stages are:
 
 .. list-table::
    :header-rows: 1
@@ -125,10 +125,14 @@ nothing competes with it. The four stages are:
      - *t* + 2
      - The crossbar moves up to two buffer RAM outputs to each output,
        which writes them into free entries of its buffer.
-   * - Link
+   * - Pick
      - *t* + 3
-     - Each output picks a channel that has a flit and a credit, and
-       loads the flit into the link register.
+     - Each output picks a channel that has a flit and a credit, takes
+       the credit and starts the read of the flit from its buffer.
+   * - Link
+     - *t* + 4
+     - The buffer output is loaded into the link register, which drives
+       ``out_flit_o``.
 
 The long paths at 16 ports sit in separate stages. The allocation stage
 starts from the FIFO read pointers, the ages and the room registers, and
@@ -271,7 +275,9 @@ A single flit is written to the lowest free row of the bank with fewer
 entries in use. When two flits land in one cycle, the first goes to that
 bank and the second to the other, so each bank takes one write. The read
 of the flit that leaves is started in the cycle it is picked, and the RAM
-output is the link register.
+output is loaded into the link register in the next cycle. The RAM's
+clock-to-output delay alone is 218 ps at the slow corner, which is more
+than a unit output may take, so the port is driven from the register.
 
 An output reports room for a channel only while the channel can take two
 more flits and each bank has a free row after the writes of the same

@@ -77,6 +77,9 @@ module imd_router_output #(
   logic                                 out_valid_q;
   logic   [ChannelW-1:0]                out_channel_q;
   logic                                 out_bank_q;
+  logic                                 link_valid_q;
+  logic   [ChannelW-1:0]                link_channel_q;
+  flit_t                                link_flit_q;
 
   // Register the grants, which land in the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -292,24 +295,35 @@ module imd_router_output #(
 
   assign send_index = head_index[pick];
 
-  // Register the link; the RAM read is the link register for the flit
+  // Read the picked flit, then register it for the link, because the RAM output arrives too
+  // late in the cycle to leave the unit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q   <= 1'b0;
-      out_channel_q <= '0;
-      out_bank_q    <= 1'b0;
+      out_valid_q    <= 1'b0;
+      out_channel_q  <= '0;
+      out_bank_q     <= 1'b0;
+      link_valid_q   <= 1'b0;
+      link_channel_q <= '0;
     end else begin
-      out_valid_q   <= pick_valid;
-      out_channel_q <= pick;
+      out_valid_q    <= pick_valid;
+      out_channel_q  <= pick;
+      link_valid_q   <= out_valid_q;
+      link_channel_q <= out_channel_q;
       if (pick_valid) begin
         out_bank_q <= send_index[0];
       end
     end
   end
 
-  assign out_valid_o = out_valid_q;
-  assign out_channel_o = out_channel_q;
-  assign out_flit_o = flit_t'(bank_rdata[out_bank_q]);
+  always_ff @(posedge clk) begin
+    if (out_valid_q) begin
+      link_flit_q <= flit_t'(bank_rdata[out_bank_q]);
+    end
+  end
+
+  assign out_valid_o = link_valid_q;
+  assign out_channel_o = link_channel_q;
+  assign out_flit_o = link_flit_q;
 
 `ifndef SYNTHESIS
   int entries_in_use;
