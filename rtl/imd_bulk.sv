@@ -407,17 +407,23 @@ module imd_bulk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_o <= 1'b0;
-      done_o       <= '0;
     end else if (done_load) begin
-      done_valid_o       <= 1'b1;
+      done_valid_o <= 1'b1;
+    end else if (done_ready_i) begin
+      done_valid_o <= 1'b0;
+    end
+  end
+
+  // Keep the beat's payload out of reset, because one status flop drives every lane's status
+  // and a flop without reset drives that fanout from its own output
+  always_ff @(posedge clk) begin
+    if (done_load) begin
       done_o             <= '0;
       done_o.op          <= OpBulk;
       done_o.warp        <= copy_q[finish_index].warp;
       done_o.status      <= status_q[finish_index];
       done_o.lane_status <= {Lanes{status_q[finish_index]}};
       done_o.last        <= 1'b1;
-    end else if (done_ready_i) begin
-      done_valid_o <= 1'b0;
     end
   end
 
