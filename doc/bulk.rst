@@ -64,7 +64,11 @@ last packet.
      - ``StOk`` or the first failure seen
 
 Every output of the engine is driven from a register, and no input
-reaches an output through logic alone.
+reaches an output through logic alone. ``make synth-bulk`` at 16 SMs maps
+the engine to 32,038 cells and 5,895 flops with +174.4 ps of setup slack
+before placement, on the path from the ``cmd_ready_o`` register through
+its inverter and two buffers to the port, which is short of the 190 ps
+that a unit must keep.
 
 Completion
 ==========
@@ -170,9 +174,12 @@ Throughput
 ==========
 
 The packet buffer keeps four reads in flight, which covers a local read
-latency of up to 12 cycles at one flit per cycle. The top-level test
-``bulk_rate`` measures a 16 KiB copy from command acceptance to the
-completion beat.
+latency of up to 12 cycles at one flit per cycle, counted from the read
+register to the response. The read register and the local port FIFO add
+one cycle each to that latency, and the link register one cycle to every
+flit. The top-level test ``bulk_rate`` (``make test-top
+TOP_ONLY=bulk_rate``) measures a 16 KiB copy from command acceptance to
+the completion beat.
 
 .. list-table:: Measured copy rate, 16 KiB, in bytes per cycle (target 28.8)
    :header-rows: 1
@@ -183,9 +190,11 @@ completion beat.
      - Rate
    * - Unicast to an idle SM
      - 4 SMs, 64 KiB
-     - 30.5
+     - 30.2
    * - Multicast to the 3 other SMs
      - 4 SMs, 64 KiB
-     - 30.3
+     - 30.1
 
-The multicast to 15 SMs in the 16-SM build has not been measured yet.
+``bulk_rate`` has not been run on the 16-SM build. There, ``copy_bandwidth``
+(``make test-top TOP_CONFIGS=16sm_256k TOP_ONLY=copy_bandwidth``) measured
+a 64 KiB multicast to the 15 other SMs at 31.3 bytes per cycle to each.
