@@ -145,47 +145,57 @@ not on the allocation path. The 16-way crossbar runs in the traversal
 stage from the buffer RAM outputs and the registered grant selects, and
 ends at the write ports of the output RAMs.
 
-In the previous release the worst path of the response router in
-``make synth`` ran from an output's bank count through its room, the
-allocation and the pop into an input FIFO's count, with 64 ps of setup
-slack before placement at the slow corner. In ``make synth`` of this
-version the response router has +336 ps, on a path from an input FIFO's
-read pointer into an output's room register, and the request router has
--459 ps, on the multicast path described below. The allocation logic
-does not depend on the flit width, so it was also timed on 16-port
-routers with a 16-bit flit, synthesized and timed by the flow with
-``syn/config.mk``, ``syn/imd.sdc`` and ``syn/timing.tcl`` on a wrapper
-top that is not part of the project.
+In ``make synth`` of the previous version the request router had
+-459 ps of setup slack before placement at the slow corner, on a path
+from a multicast stage's held outputs through the reserved outputs, the
+stage's offer, the channel pick, the age comparison, the arbiters and the
+fork into an output's room register. Four changes took that path apart.
+The room is selected by bounds worked out from the requests beside the
+arbiters, so neither the grants nor the fork reach it. The ages of both
+channels are compared from registers ahead of the channel pick, and the
+bulk offer's age has a register of its own. The reserved outputs are a
+register. And the fork test and the stage's requests moved from
+``imd_mcast`` into the router, so the stage drives its outputs straight
+from registers. Every unit port is now timed with ``syn/imd.sdc``, which
+leaves an output 375 ps after the clock edge, so each output's flit is
+registered after the buffer read (see Output buffer).
 
-.. list-table:: Setup slack before placement at the slow corner, 16-bit flit
+.. list-table:: ``make synth`` at 16 ports, slow corner, before placement
    :header-rows: 1
-   :widths: 26 14 60
+   :widths: 26 14 14 14 32
 
-   * - Router
+   * - Unit
+     - Cells
+     - Flops
      - Slack
      - Worst path
-   * - 1 channel
-     - +654 ps
-     - An input FIFO's read pointer through the head's destination, the
-       allocation and the pop into another input FIFO's count.
-   * - 2 channels, ``Multicast``
-     - -341 ps
-     - A multicast stage's held outputs through the reserved outputs, the
-       stage's offer, the channel pick, the age comparison, the
-       arbiters and the fork into an output's room register.
+   * - Request router (``make synth-req_router``)
+     - 329,488
+     - 17,760
+     - -18.9 ps
+     - A bulk FIFO's read pointer through the head's destination, the
+       offer, the arbiters and the fork into a stage's age register.
+   * - Response router (``make synth-rsp_router``)
+     - 225,681
+     - 10,880
+     - +275.8 ps
+     - An output's link register to ``out_flit_o``.
+   * - Multicast stage (``make synth-mcast``)
+     - 10,290
+     - 960
+     - +168.6 ps
+     - A stage's valid register through its inverter and a buffer to
+       ``stage_valid_o``.
 
-The request router of the previous release, timed the same way, had
--610 ps of slack, on the path from an output's bank count through its
-room, the allocation and the fork into a bulk FIFO's count. The room
-registers took 268 ps off that path, but the multicast path still fails
-the clock. In a ``Multicast`` router the
-allocation stage also holds the 16-input reduction of the held outputs
-before the offers and the fork test after the arbiters, and the fork
-feeds the grants, the pops and the room. Before you lay out the request
-router, this path must be split, for example by deciding the fork from
-registered held outputs one cycle later, which costs multicast
-bandwidth, or by comparing the ages of both channels from registers
-ahead of the channel pick.
+The request router still fails the clock by 18.9 ps, and it must keep
+190 ps. Before placement a single weak gate on a net of fanout 10 takes
+283 ps of that path, and the fork test after the arbiters feeds the
+stage's registers. The next step is to decide the fork from registered
+held outputs one cycle later, which costs multicast bandwidth unless a
+second stage per input hides it. The multicast stage misses the 190 ps
+by 21 ps, on a register that also fans out inside the stage, because the
+register has only an inverted output and the buffers before placement
+are not sized.
 
 The flit is written into the buffer RAM straight from ``in_flit_i``.
 Before placement the minimum input delay of 40 ps is therefore 10 ps
@@ -342,10 +352,11 @@ reach the stage's row.
 The stage collects its outputs through the normal allocator. It offers
 the outputs of its mask that have room and that no stage holds, with the
 stage's own age, and each output that grants it is held for it.
-``imd_mcast`` keeps the stages and drives every output from its own
-registers. The router applies the room, decides the fork after its
-arbiters and loads the next multicast head, and the stage takes the
-results into its registers.
+``imd_mcast`` keeps the stages and drives every output straight from its
+own registers. The router works out each stage's request and the outputs
+it still needs, applies the room, decides the fork after its arbiters and
+loads the next multicast head, and the stage takes the results into its
+registers.
 
 .. list-table:: Ports of ``imd_mcast``
    :header-rows: 1
@@ -370,19 +381,21 @@ results into its registers.
    * - ``stage_valid_o``, ``stage_age_o``, ``stage_flit_o``
      - out
      - A stage waits, its age and its buffer row
-   * - ``stage_request_o``
+   * - ``stage_mask_o``
      - out
-     - Outputs of the mask that no stage holds, while the stage may collect
-   * - ``stage_need_o``
+     - The stage's destination mask, valid while the stage waits
+   * - ``stage_allowed_o``
      - out
-     - Outputs of the mask that the stage does not hold yet
+     - The stage may collect outputs, because no older stage with an
+       overlapping mask waits
    * - ``reserved_o``, ``holder_o``
      - out
      - Outputs held by a stage, and the holding input of each
 
-A stage forks when it is offered and its grants of the cycle cover
-``stage_need_o``, and the next multicast head of its input is loaded
-when the stage is empty or forks. In the
+A stage requests the outputs of its mask that no stage holds, while it
+may collect. It forks when it is offered and its grants of the cycle
+cover the outputs of its mask that it does not hold yet, and the next
+multicast head of its input is loaded when the stage is empty or forks. In the
 cycle it holds or wins every output of its mask, the flit is read from
 its row and crosses to all those outputs at once,
 through the same write slots as a unicast flit. A freed output credit
@@ -409,10 +422,14 @@ holds per source, destination and channel for multicast flits as well.
 Timing
 ------
 
-The allocation stage keeps its structure. A stage's offer mask and age
-come from the registers of ``imd_mcast``, and the router adds the output
-room, which is a register as well, so they feed the same offer
-multiplexers as a FIFO head. After the arbiters, the fork test is an AND
+The allocation stage keeps its structure. A stage's offer mask comes from
+the registers of ``imd_mcast`` and from the output room, which is a
+register as well, so it feeds the same offer multiplexers as a FIFO head.
+The age of each input's bulk offer, the stage's while one waits and the
+FIFO head's otherwise, is kept in a register of its own, so the stage's
+valid does not fan out into the age comparisons, and the ages of both
+channels of every pair of inputs are compared from registers before the
+channel picks, which only select among the results. After the arbiters, the fork test is an AND
 reduction over the outputs, and the fork decides the slot selects, the
 pops and the stage registers, but not the room, which is prepared from the
 request bounds. The overlap checks and the stage order are computed into
@@ -480,9 +497,10 @@ output port (3,487 cells, 204 flops, 14 macros) and the crossbar
 (122,368 cells), and each input adds seven buffer macros. With the
 arbiters they add up to 211,328 cells, without the allocation logic, the
 ages and the pointers, against the 588,518 cells of the unit before.
-``make synth`` maps the whole response router to 210,841 cells, 6,256
+``make synth`` maps the whole response router to 225,681 cells, 10,880
 flops and 494,592 RAM bits, and the request router (two channels and
-multicast) to 296,670 cells, 11,776 flops and 565,248 RAM bits.
+multicast) to 329,488 cells, 17,760 flops and 565,248 RAM bits, the link
+registers included.
 
 Reset
 =====
@@ -508,6 +526,10 @@ Each module ends with its assertions. Between them they check that:
 * no output buffer or channel queue overflows, and entries are written
   only when free and read only when used,
 * no credit counter underflows or overflows,
+* an output never reports room it does not have, and reports the exact
+  room after a cycle with exact bounds,
+* the age register of each bulk offer equals the age of the stage or the
+  FIFO head it stands for,
 * an output with a flit and a credit always sends, and
 * every head meets the grant bound.
 
@@ -566,15 +588,15 @@ prints one ``PASS`` or ``FAIL`` line, and the run fails if any does.
      - 2 channels
    * - Uniform destinations, four-flit bursts
      - 0.75
-     - 0.806
-     - 0.793
+     - 0.794
+     - 0.786
    * - Permutation
      - 0.90
      - 1.000
      - 1.000
 
-The shortest latency measured is 4 cycles in every configuration. The
-most missed eligible cycles measured for one head were 14 against the
+The shortest latency measured is 5 cycles in every configuration. The
+most missed eligible cycles measured for one head were 15 against the
 bound of 16 at 16 ports and 2 channels, 7 against 7 at 7 ports and 2
 channels, and 4 against 4 at 4 ports and 2 channels. No head reached the
 saturated age during the throughput measurements. The two-channel router
