@@ -27,26 +27,35 @@ The target is split into these modules.
    * - Module
      - Contents
    * - ``imd_target``
-     - Ingress queues, local queue, banks, sweep, bank port multiplexers,
-       read decoding, scrub queue, error report and response output
+     - Connects the parts below, and takes the local entries in order
+   * - ``imd_target_core``
+     - Initialization sweep, bank port registers, the register of the
+       operation reading its banks, error injection, scrub queue and
+       error report
+   * - ``imd_target_ingress``
+     - The two channel queues and the local queue
+   * - ``imd_target_banks``
+     - The bank macros, the select of each macro between its port
+       register and the write-back, and the read decoding
    * - ``imd_target_flit``
-     - Head of one flit queue: checks, word sorting, bank requests,
-       atomic-pipeline operations and retirement, and on the bulk queue
-       the register of the waiting barrier update. Used for the ordered
-       queue, the bulk queue and own-rank flits
+     - Head of one flit queue: checks, word sorting and encoding, the
+       offer registers of its plain words and of its one operation,
+       retirement, and on the bulk queue the register of the waiting
+       barrier update. Used for the ordered queue, the bulk queue and
+       own-rank flits
    * - ``imd_target_warp``
      - Head of the local queue for local-port warps: read sharing, the
-       same-address hold and waves
+       same-address hold, the offer register of every bank and of one
+       merge, and waves
    * - ``imd_target_warp_load``
      - Decode of a warp as it is loaded: lane checks, one word compare
        per pair of lanes, the leader of each word and the byte merge of
        writes
    * - ``imd_target_warp_bank``
-     - The lowest eligible lane of one bank in a wave, with its row and
-       encoded write data
+     - The next lane of one bank, with its row and encoded write data
    * - ``imd_target_arb``
-     - Per-bank grants, the remote share and the choice of the one
-       operation that enters the atomic pipeline
+     - Per-bank grants from the offer registers, the remote share and
+       the choice of the one operation that enters the atomic pipeline
    * - ``imd_target_rsp``
      - Response slots of the ordered queue and of own-rank flits
    * - ``imd_target_lrsp``
@@ -83,10 +92,15 @@ next entry starts only when the current one has retired.
 
 Each queue is served in order from its head. A head retires in the cycle
 in which its last word is granted, and the next entry moves up in the
-same cycle, so a head that is granted at once takes one cycle. A flit
-head reserves its response slot as it moves up, so the bank pipeline
-never waits for the response network. A bulk flit that is the last of its
-copy reserves space for the copy's acknowledgment in the same way.
+same cycle. A flit is offered from the cycle after it moves up, so a flit
+head that is granted at once takes one cycle and each flit queue serves
+one flit per cycle. A warp is decoded as it moves up and offered from the
+second cycle after, so a warp that is granted in one wave takes two
+cycles. A flit head reserves its response slot as it moves up, so the
+bank pipeline never waits for the response network. A bulk flit that is
+the last of its copy reserves space for the copy's acknowledgment in the
+same way. The response modules learn of a retirement one cycle later,
+when its last words are in the banks.
 
 Until the initialization sweep has ended, ``lmem_req_ready_o`` and
 ``own_ready_o`` stay low and no ingress entry moves up. Flits may still
@@ -114,8 +128,8 @@ byte offset).
 
 The words of a flit are then sorted. A load reads every word with a byte
 enabled. A store or bulk flit writes each word with all four bytes
-enabled directly, after encoding it, and sends each partly enabled word
-to the atomic pipeline as a merge. An atomic flit sends one operation per
+enabled directly, encoded as the flit moves up, and sends each partly
+enabled word to the atomic pipeline as a merge. An atomic flit sends one operation per
 lane to the atomic pipeline. The response of a load carries the whole
 sector with bytes not requested set to zero, and the response of an
 atomic carries each lane's old value at its word position.
@@ -262,19 +276,52 @@ both. Reset clears the register and the acknowledgment queue.
 Bank arbitration
 ================
 
+A bank access takes three registered stages, so no path runs from the
+state of one part of the target through a second part into a third in
+one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - Offer
+     - Every head registers what it asks for in the next cycle, decided
+       from its own registers and the same-address hold: per bank the
+       request, row, write flag, encoded write data and pair mask, and
+       for every operation source the one operation with its words
+   * - Grant
+     - ``imd_target_arb`` reads only the offer registers and its own
+       registers, grants every bank, loads the bank port registers and
+       clears the granted words in their heads
+   * - Bank
+     - Each macro takes its port register, or the write-back of the
+       atomic pipeline on the banks it writes, and is read or written
+
+A word granted in one cycle is therefore never offered in the next, and
+an operation granted in cycle t enters the atomic pipeline in cycle t+1,
+the cycle its banks are read. The read information of a plain read
+reaches the response modules with the port registers, in the cycle the
+macro is read.
+
 Every bank grants independently every cycle, and a head keeps the words
 it was not granted for a later cycle. These are the requesters of a bank,
 in priority order.
 
-#. The write-back of the atomic pipeline.
+#. The write-back of the atomic pipeline in the next cycle, which is
+   reserved from the stage before write-back whether or not that
+   operation writes.
 #. A scrub entering the atomic pipeline.
 #. The side that is owed bank cycles, with its atomic-pipeline operation
    first and then its plain accesses. On the remote side the ordered and
    bulk heads take turns at going first.
 #. The other side, in the same order.
 
-A bank that only one requester wants goes to it, so no bank is idle while
-a request waits for it, except for the hold and the pair rule below.
+The side that is owed, the turn of the ordered and bulk heads and the
+rotation of the operation sources are registers. A bank that only one
+requester wants goes to it, so no bank is idle while a request waits for
+it, except for the hold and the pair rule below.
 
 *Pair rule.* When a flit accesses both words of an aligned 8-byte pair
 with plain reads or writes, their two banks are granted together or not
@@ -284,30 +331,37 @@ Words of different pairs may still be granted in different cycles. The
 rule covers own-rank flits in the local queue as well, but not local-port
 warps, whose lanes are 32-bit accesses granted bank by bank.
 
-*Waves.* A local warp is served in waves. In each cycle every bank takes
-the lowest pending lane that uses it. The lanes that access one word are
-served by one access, led by the lowest of them, so a warp whose lanes
-all use one word takes one wave. For a read, every lane on the word gets
-the value of that read. For a write, the lanes are merged when the warp
-is loaded into the head: the byte enables are OR-ed, and each byte comes
-from the highest lane that enables it. The merged word is written in one
-bank cycle, or, if its merged enables do not cover all four bytes, it
-goes to the atomic pipeline as one merge, so no reader ever sees the
-word with only some of the lanes written. A merge over a word with an
-uncorrectable error writes nothing and sets the ``poison`` bit of every
-lane that enabled a byte of the word. A merged write that covers all four
-bytes replaces such a word even where each lane alone wrote part of it.
-A lane that loses its bank to a higher-priority requester stays pending
-and joins the next wave.
+*Waves.* A local warp is served in waves. Every bank offers one pending
+lane that uses it, and keeps the next eligible lane beside it, so a grant
+only selects between the two. A bank moves on to the next lane when its
+lane is granted, when its lane becomes held, or when it offers none. The
+lanes that access one word are served by one access, led by the lowest of
+them, so a warp whose lanes all use one word takes one wave. For a read,
+every lane on the word gets the value of that read. For a write, the
+lanes are merged when the warp is loaded into the head: the byte enables
+are OR-ed, and each byte comes from the highest lane that enables it. The
+merged word is encoded as the warp is loaded and written in one bank
+cycle, or, if its merged enables do not cover all four bytes, it goes to
+the atomic pipeline as one merge, so no reader ever sees the word with
+only some of the lanes written. The warp offers one merge at a time
+beside its plain lanes. A merge over a word with an uncorrectable error
+writes nothing and sets the ``poison`` bit of every lane that enabled a
+byte of the word. A merged write that covers all four bytes replaces such
+a word even where each lane alone wrote part of it. A lane that loses its
+bank to a higher-priority requester stays pending and joins a later wave.
 
-*Same-address hold.* A plain read or write of a word that an operation in
-the atomic pipeline has read but not yet written waits until that write
-is done. Each head compares its own words with the words of the correct
-and execute stages before it asks for banks, so the compare stays off the
-grant path. A held lane of a warp does not lead its bank in that cycle.
-The write stage needs no compare, because its write
-takes the bank. An operation does not wait for an operation ahead on
-its word, since it takes that operation's result by forwarding.
+*Same-address hold.* A plain read or write is not offered while its word
+is in the offer register of any operation source, in the register of the
+operation reading its banks, or in the correct or execute stage of the
+atomic pipeline. Each head decides this from those registers when it
+registers its offer, so the hold never waits for a grant. An operation
+that could be granted in the same cycle as a plain access is already in
+its offer register when that access is decided, so the two meet only at
+the bank, where one of them is granted. A write-back needs no compare,
+because its bank is reserved for it. A merge of a warp waits only for
+the pipeline stages, and an operation does not wait for an operation
+ahead on its word, since it takes that operation's result by
+forwarding.
 
 Remote share
 ------------
@@ -316,15 +370,19 @@ The remote share is set in sixteenths (``REMOTE_SHARE``, 0 to 16, larger
 values act as 16). The arbiter keeps a signed deficit in sixteenths of a
 bank cycle. In every cycle in which a remote head has work, the deficit
 grows by ``share`` x ``BANKS`` plus one and shrinks by 16 for every bank
-granted to the remote side. While the deficit is positive the remote side
-is owed bank cycles and goes first. The deficit is clamped to
-4 x 16 x ``BANKS`` in both directions.
+granted to the remote side. Each cycle is charged in the next one, from
+the registered count of its remote grants, and a register set from the
+charged deficit says that the remote side is owed bank cycles and goes
+first. The deficit is clamped to -4 x 16 x ``BANKS`` below, and above to
+that bound plus one cycle's largest charge (16 x ``BANKS`` + 1), so the
+late charge never loses credit at the clamp.
 
 The charge covers all ``BANKS`` bank cycles of every waiting cycle, not
 only the contended ones, so remote traffic receives at least its share of
 all bank cycles whenever it can use them. The extra sixteenth per cycle
 (62.5 bank cycles per 1,000 cycles) covers the deficit's swing of up to
-one cycle's grants, so a 1,000-cycle window never ends below the share.
+the two cycles of grants between a charge and the register that reads
+it, so a 1,000-cycle window never ends below the share.
 Remote traffic cannot exceed one flit, eight words, per cycle, because the
 router delivers one flit per cycle, so a share above eight words per cycle
 gives remote traffic every word it offers.
@@ -333,8 +391,8 @@ A share of 0 keeps the remote side from going first whatever the deficit,
 so from the cycle in which the share reaches the target, remote traffic
 gets only the banks that local traffic leaves free. A share lowered to any
 other value keeps the deficit earned at the old share. This is left as it
-is, because the clamp bounds the carried credit to 4 x ``BANKS`` bank
-cycles and it can only raise the remote share above its new minimum.
+is, because the clamp bounds the carried credit to about 5 x ``BANKS``
+bank cycles and it can only raise the remote share above its new minimum.
 
 Atomic pipeline
 ===============
@@ -656,7 +714,8 @@ Measured results
 
 These figures were measured with ``make test-target`` at seed 1. The
 remote share was measured at the ports, as eight bank cycles per credited
-remote flit, with local warps reading every bank in every cycle.
+remote flit, with local warps reading every bank in every cycle they are
+offered.
 
 .. list-table::
    :header-rows: 1
@@ -668,24 +727,24 @@ remote flit, with local warps reading every bank in every cycle.
      - 16 banks
    * - Remote share 2/16, lowest window
      - 12.5 %
-     - 12.7 %
-     - 12.8 %
+     - 25.0 %
+     - 50.0 %
    * - Remote share 4/16, lowest window
      - 25.0 %
      - 25.0 %
-     - 25.4 %
+     - 50.0 %
    * - Remote share 8/16, lowest window
      - 50.0 %, or every remote word offered
      - 25.0 % (one flit per cycle)
      - 50.0 %
    * - 32 dependent integer adds on one word, first request to last response
      - one add per cycle
-     - 48 cycles
-     - 48 cycles
+     - 56 cycles
+     - 56 cycles
    * - 16 dependent FP32 adds on one word, first request to last response
      - at most two cycles of wait per add
-     - 55 cycles
-     - 55 cycles
+     - 56 cycles
+     - 56 cycles
    * - Wait of an integer operation right behind a floating-point one on
        its word
      - at most two cycles
@@ -693,18 +752,24 @@ remote flit, with local warps reading every bank in every cycle.
      - 2 cycles
    * - Local read warp, one lane per bank, request to response
      - one wave
-     - 5 cycles
-     - 6 cycles (two waves)
+     - 7 cycles
+     - 8 cycles (two waves)
    * - Local read warp, 32 lanes on one bank, request to response
      - 32 waves
-     - 36 cycles
-     - 36 cycles
+     - 38 cycles
+     - 38 cycles
    * - 64 bulk flits counted into a barrier on the banks of each
        packet's first flit, first flit to acknowledgment, against the
-       same flits uncounted (68 cycles)
+       same flits uncounted (69 cycles)
      - 90 %
-     - 72 cycles (94.4 %)
-     - 86 cycles (79.1 %)
+     - 73 cycles (94.5 %)
+     - 87 cycles (79.3 %)
+
+A local warp is offered from the second cycle after it moves up, so
+saturating local warps use the banks every other cycle, and remote traffic
+gets one flit per cycle at every share. The bank stage adds one cycle to
+every access, and the dependent adds are limited by the four response
+slots of the ordered queue, whose turnaround grew by that cycle.
 
 Synthesis
 =========

@@ -41,6 +41,7 @@ rtl/imd_slot_ring.sv
 rtl/imd_target_lrsp.sv
 rtl/imd_target_rsp.sv
 rtl/imd_txbar.sv
+rtl/imd_target_core.sv
 rtl/imd_target_banks.sv
 rtl/imd_target_ingress.sv
 rtl/imd_target_merge.sv

@@ -126,9 +126,12 @@ module imd_target
   logic         [          RspSources-1:0]                             flit_read_valid;
   logic         [          RspSources-1:0][  FlitWords-1:0]            flit_read_words;
   logic         [          RspSources-1:0][     GroupW-1:0]            flit_group;
-  logic         [          RspSources-1:0][      SlotW-1:0]            flit_slot;
+  logic         [          RspSources-1:0][      SlotW-1:0]            flit_read_slot;
   logic         [          RspSources-1:0][        SmW-1:0]            flit_source;
   logic         [          RspSources-1:0]                             flit_retire;
+  logic         [          RspSources-1:0][      SlotW-1:0]            flit_slot;
+  logic         [          RspSources-1:0]                             flit_written;
+  logic         [          RspSources-1:0][      SlotW-1:0]            flit_written_slot;
   bulk_retire_t [          RspSources-1:0]                             flit_bulk;
   err_event_t   [          RspSources-1:0]                             flit_reject;
   logic         [          RspSources-1:0]                             flit_busy;
@@ -148,8 +151,10 @@ module imd_target
   logic                                                                warp_op_grant;
   logic         [               Lanes-1:0]                             warp_read_lanes;
   logic         [               Lanes-1:0][      BankW-1:0]            warp_lane_banks;
-  logic         [               SlotW-1:0]                             warp_slot;
+  logic         [               SlotW-1:0]                             warp_read_slot;
   logic                                                                warp_retire;
+  logic                                                                warp_written;
+  logic         [               SlotW-1:0]                             warp_written_slot;
   err_event_t                                                          warp_reject;
   logic                                                                warp_busy;
   logic                                                                lrsp_ready;
@@ -171,28 +176,29 @@ module imd_target
   logic         [          RspSources-1:0]                             source_empty;
 
   // Scrubs
-  logic                                                                scrub_push;
   logic         [         WordOffsetW-1:0]                             scrub_push_word;
-  logic                                                                scrub_push_ready;
   logic                                                                scrub_valid;
-  logic         [         WordOffsetW-1:0]                             scrub_word;
-  logic         [$clog2(ScrubDepth+1)-1:0]                             scrub_count;
   aop_t                                                                scrub_op;
 
   // Arbitration and the atomic pipeline
   logic         [             Sources-1:0]                             op_valid;
   aop_t         [             Sources-1:0]                             op_offer;
+  astage_t      [             Sources-1:0]                             op_hold;
   logic         [             Sources-1:0]                             op_grant;
+  logic                                                                op_granted;
+  aop_t                                                                op_granted_op;
+  banks_t                                                              op_read_banks;
   logic                                                                op_enter;
   aop_t                                                                op_entering;
-  banks_t                                                              op_read_banks;
+  astage_t                                                             enter_stage;
   banks_t       [                     2:0]                             plain_banks;
   banks_t       [                     2:0]                             plain_pair_banks;
-  logic         [               Banks-1:0][       RowW-1:0]            local_rows;
   banks_t       [                     2:0]                             plain_grant;
+  logic         [                     2:0]                             plain_write;
+  logic         [                     2:0][      Banks-1:0][RowW-1:0]  plain_rows;
+  logic         [                     2:0][      Banks-1:0][CodeW-1:0] plain_code;
   banks_t                                                              wb_banks;
-  logic                                                                local_write;
-  logic         [               Banks-1:0][      CodeW-1:0]            local_code;
+  logic                                                                core_idle;
   astage_t                                                             correct_stage;
   astage_t                                                             execute_stage;
   logic                                                                wb_valid;
@@ -204,14 +210,17 @@ module imd_target
   err_event_t                                                          atomic_event;
   logic                                                                atomic_idle;
 
-  // Banks
+  // Bank port registers and the macro inputs they drive with the write-back
+  logic         [               Banks-1:0]                             port_req;
+  logic         [               Banks-1:0]                             port_write;
+  logic         [               Banks-1:0][       RowW-1:0]            port_row;
+  logic         [               Banks-1:0][      CodeW-1:0]            port_code;
+  logic         [               Banks-1:0]                             port_plain_read;
+  logic         [               Banks-1:0][        SmW-1:0]            port_sm;
   logic         [               Banks-1:0]                             bank_req;
   logic         [               Banks-1:0]                             bank_write;
   logic         [               Banks-1:0][       RowW-1:0]            bank_row;
-  logic         [               Banks-1:0][      CodeW-1:0]            bank_wdata;
   logic         [               Banks-1:0][      CodeW-1:0]            bank_rdata;
-  logic         [               Banks-1:0]                             plain_read;
-  logic         [               Banks-1:0][        SmW-1:0]            read_sm;
   logic         [               Banks-1:0]                             bank_uncorrectable;
   logic         [               Banks-1:0][           31:0]            bank_clean;
   logic         [      $clog2(2*Banks+1)-1:0]                          read_errors;
@@ -221,9 +230,6 @@ module imd_target
   // Errors
   err_event_t                                                          read_uncorrectable_event;
   err_event_t                                                          read_corrected_event;
-  err_event_t                                                          chosen_event;
-  int unsigned                                                         event_count;
-  int unsigned                                                         corrected_count;
 
   assign init_done_o = init_done;
 
@@ -313,14 +319,19 @@ module imd_target
         .op_grant_i(op_grant[source]),
         .op_done_i(flit_op_done[source]),
         .pending_ops_o(flit_pending_ops[source]),
+        .op_hold_i(op_hold),
+        .enter_stage_i(enter_stage),
         .correct_stage_i(correct_stage),
         .execute_stage_i(execute_stage),
         .read_valid_o(flit_read_valid[source]),
         .read_words_o(flit_read_words[source]),
         .group_o(flit_group[source]),
-        .slot_o(flit_slot[source]),
+        .read_slot_o(flit_read_slot[source]),
         .source_o(flit_source[source]),
         .retire_o(flit_retire[source]),
+        .slot_o(flit_slot[source]),
+        .written_o(flit_written[source]),
+        .written_slot_o(flit_written_slot[source]),
         .bulk_o(flit_bulk[source]),
         .reject_o(flit_reject[source]),
         .busy_o(flit_busy[source]),
@@ -342,7 +353,7 @@ module imd_target
           .node_id_i(node_id_i),
           .ready_o(flit_slot_ready[source]),
           .reserve_i(flit_slot_alloc[source]),
-          .retire_i(flit_retire[source]),
+          .retire_i(flit_written[source]),
           .retire_info_i(flit_bulk[source]),
           .retire_ops_i(flit_pending_ops[source]),
           .op_done_i(flit_op_done[source]),
@@ -371,7 +382,7 @@ module imd_target
           .read_valid_i(flit_read_valid[source]),
           .read_words_i(flit_read_words[source]),
           .read_group_i(flit_group[source]),
-          .read_slot_i(flit_slot[source]),
+          .read_slot_i(flit_read_slot[source]),
           .bank_data_i(bank_clean),
           .bank_poison_i(bank_uncorrectable),
           .done_valid_i(done_valid),
@@ -407,12 +418,16 @@ module imd_target
       .op_valid_o(warp_op_valid),
       .op_o(warp_op),
       .op_grant_i(warp_op_grant),
+      .op_hold_i(op_hold),
+      .enter_stage_i(enter_stage),
       .correct_stage_i(correct_stage),
       .execute_stage_i(execute_stage),
       .read_lanes_o(warp_read_lanes),
       .lane_banks_o(warp_lane_banks),
-      .slot_o(warp_slot),
+      .read_slot_o(warp_read_slot),
       .retire_o(warp_retire),
+      .written_o(warp_written),
+      .written_slot_o(warp_written_slot),
       .reject_o(warp_reject),
       .busy_o(warp_busy)
   );
@@ -431,11 +446,11 @@ module imd_target
       .alloc_range_i(warp_range),
       .alloc_wait_i(warp_wait),
       .alloc_leader_i(warp_leader),
-      .retire_i(warp_retire),
-      .retire_slot_i(warp_slot),
+      .retire_i(warp_written),
+      .retire_slot_i(warp_written_slot),
       .read_lanes_i(warp_read_lanes),
       .lane_banks_i(warp_lane_banks),
-      .read_slot_i(warp_slot),
+      .read_slot_i(warp_read_slot),
       .bank_data_i(bank_clean),
       .bank_poison_i(bank_uncorrectable),
       .done_valid_i(done_valid),
@@ -476,32 +491,6 @@ module imd_target
       .idle_o(txbar_idle)
   );
 
-  // Scrub queue; a full queue drops the scrub, and the word is corrected again on its next read
-  imd_fifo #(
-      .entry_t(logic [WordOffsetW-1:0]),
-      .Depth  (ScrubDepth)
-  ) u_scrubs (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid_i(scrub_push),
-      .push_ready_o(scrub_push_ready),
-      .push_data_i(scrub_push_word),
-      .pop_valid_o(scrub_valid),
-      .pop_ready_i(op_grant[Scrub]),
-      .pop_data_o(scrub_word),
-      .count_o(scrub_count)
-  );
-
-  always_comb begin
-    scrub_op        = '0;
-    scrub_op.kind   = AopScrub;
-    scrub_op.amo    = AmoAdd;
-    scrub_op.pair   = PairW'(scrub_word >> 1);
-    scrub_op.words  = scrub_word[0] ? 2'b10 : 2'b01;
-    scrub_op.source = SrcScrub;
-    scrub_op.sm     = node_id_i;
-  end
-
   // Offers to the arbiter
   assign op_valid[OrderedQueue] = flit_op_valid[OrderedQueue];
   assign op_valid[BulkQueue] = flit_op_valid[BulkQueue];
@@ -514,6 +503,16 @@ module imd_target
   assign op_offer[LocalLanes] = wait_busy ? wait_op : warp_op;
   assign op_offer[Scrub] = scrub_op;
   assign warp_op_grant = op_grant[LocalLanes] && !wait_busy;
+
+  // Words of every offered operation, for the hold of plain accesses
+  always_comb begin
+    for (int source = 0; source < Sources; source++) begin
+      op_hold[source]       = '0;
+      op_hold[source].valid = op_valid[source];
+      op_hold[source].pair  = op_offer[source].pair;
+      op_hold[source].words = op_offer[source].words;
+    end
+  end
   assign wait_op_grant = op_grant[LocalLanes] && wait_busy;
 
   // The local requester is whichever of the own-rank flit and the warp is loaded
@@ -522,20 +521,28 @@ module imd_target
     plain_banks[1]      = flit_banks[BulkQueue];
     plain_pair_banks[0] = flit_pair_banks[OrderedQueue];
     plain_pair_banks[1] = flit_pair_banks[BulkQueue];
+    plain_write[0]      = flit_write[OrderedQueue];
+    plain_write[1]      = 1'b1;
+    plain_code[0]       = flit_code[OrderedQueue];
+    plain_code[1]       = flit_code[BulkQueue];
+    for (int bank = 0; bank < Banks; bank++) begin
+      plain_rows[0][bank] = flit_row[OrderedQueue];
+      plain_rows[1][bank] = flit_row[BulkQueue];
+    end
     if (flit_busy[OwnQueue]) begin
       plain_banks[2]      = flit_banks[OwnQueue];
       plain_pair_banks[2] = flit_pair_banks[OwnQueue];
-      local_write         = flit_write[OwnQueue];
-      local_code          = flit_code[OwnQueue];
+      plain_write[2]      = flit_write[OwnQueue];
+      plain_code[2]       = flit_code[OwnQueue];
       for (int bank = 0; bank < Banks; bank++) begin
-        local_rows[bank] = flit_row[OwnQueue];
+        plain_rows[2][bank] = flit_row[OwnQueue];
       end
     end else begin
       plain_banks[2]      = warp_banks;
       plain_pair_banks[2] = '0;
-      local_write         = warp_write;
-      local_code          = warp_code;
-      local_rows          = warp_rows;
+      plain_write[2]      = warp_write;
+      plain_code[2]       = warp_code;
+      plain_rows[2]       = warp_rows;
     end
   end
 
@@ -547,17 +554,14 @@ module imd_target
       .rst_n(rst_n),
       .remote_share_i(remote_share_i),
       .remote_demand_i(flit_demand[OrderedQueue] || flit_demand[BulkQueue]),
+      .enter_stage_i(enter_stage),
       .correct_stage_i(correct_stage),
-      .execute_stage_i(execute_stage),
-      .wb_valid_i(wb_valid),
-      .wb_pair_i(wb_pair),
-      .wb_words_i(wb_words),
-      .wb_banks_o(wb_banks),
+      .wb_next_i(execute_stage),
       .op_valid_i(op_valid),
       .op_i(op_offer),
       .op_grant_o(op_grant),
-      .enter_o(op_enter),
-      .enter_op_o(op_entering),
+      .enter_o(op_granted),
+      .enter_op_o(op_granted_op),
       .op_read_banks_o(op_read_banks),
       .plain_banks_i(plain_banks),
       .pair_banks_i(plain_pair_banks),
@@ -592,60 +596,69 @@ module imd_target
       .idle_o(atomic_idle)
   );
 
-  // Drive the bank ports: write-back, operation read, then plain grants
-  always_comb begin
-    for (int bank = 0; bank < Banks; bank++) begin
-      bank_req[bank]   = 1'b0;
-      bank_write[bank] = 1'b0;
-      bank_row[bank]   = '0;
-      bank_wdata[bank] = '0;
-      plain_read[bank] = 1'b0;
-      read_sm[bank]    = node_id_i;
-      if (wb_banks[bank]) begin
-        bank_req[bank]   = 1'b1;
-        bank_write[bank] = 1'b1;
-        bank_row[bank]   = RowW'(wb_pair >> (BankW - 1));
-        bank_wdata[bank] = wb_code[bank%2];
-      end else if (op_read_banks[bank]) begin
-        bank_req[bank] = 1'b1;
-        bank_row[bank] = RowW'(op_entering.pair >> (BankW - 1));
-      end else if (plain_grant[0][bank]) begin
-        bank_req[bank]   = 1'b1;
-        bank_write[bank] = flit_write[OrderedQueue];
-        bank_row[bank]   = flit_row[OrderedQueue];
-        bank_wdata[bank] = flit_code[OrderedQueue][bank];
-        plain_read[bank] = !flit_write[OrderedQueue];
-        read_sm[bank]    = flit_source[OrderedQueue];
-      end else if (plain_grant[1][bank]) begin
-        bank_req[bank]   = 1'b1;
-        bank_write[bank] = 1'b1;
-        bank_row[bank]   = flit_row[BulkQueue];
-        bank_wdata[bank] = flit_code[BulkQueue][bank];
-      end else if (plain_grant[2][bank]) begin
-        bank_req[bank]   = 1'b1;
-        bank_write[bank] = local_write;
-        bank_row[bank]   = local_rows[bank];
-        bank_wdata[bank] = local_code[bank];
-        plain_read[bank] = !local_write;
-      end
-    end
-  end
+  // Bank port registers, sweep, scrubs and the error report
+  imd_target_core #(
+      .Cfg  (Cfg),
+      .aop_t(aop_t)
+  ) u_core (
+      .clk(clk),
+      .rst_n(rst_n),
+      .node_id_i(node_id_i),
+      .ecc_inject_i(ecc_inject_i),
+      .ecc_inject_taken_o(ecc_inject_taken_o),
+      .init_done_o(init_done),
+      .op_grant_i(op_granted),
+      .op_i(op_granted_op),
+      .op_read_banks_i(op_read_banks),
+      .plain_grant_i(plain_grant),
+      .plain_write_i(plain_write),
+      .plain_rows_i(plain_rows),
+      .plain_code_i(plain_code),
+      .ordered_sm_i(flit_source[OrderedQueue]),
+      .port_req_o(port_req),
+      .port_write_o(port_write),
+      .port_row_o(port_row),
+      .port_code_o(port_code),
+      .port_plain_read_o(port_plain_read),
+      .port_sm_o(port_sm),
+      .enter_o(op_enter),
+      .enter_op_o(op_entering),
+      .enter_stage_o(enter_stage),
+      .scrub_push_i(read_corrected_event.valid),
+      .scrub_word_i(scrub_push_word),
+      .scrub_valid_o(scrub_valid),
+      .scrub_op_o(scrub_op),
+      .scrub_grant_i(op_grant[Scrub]),
+      .read_uncorrectable_i(read_uncorrectable_event),
+      .read_corrected_i(read_corrected_event),
+      .read_errors_i(read_errors),
+      .read_corrected_count_i(read_corrected),
+      .bank_corrected_i(bank_corrected),
+      .atomic_event_i(atomic_event),
+      .correct_group_i(correct_stage.pair[BankW-2:0]),
+      .flit_reject_i(flit_reject),
+      .warp_reject_i(warp_reject),
+      .err_o(err_o),
+      .idle_o(core_idle)
+  );
 
-  // Banks, sweep, injection and read decoding
+  // Banks and read decoding
   imd_target_banks #(
       .Cfg(Cfg)
   ) u_banks (
       .clk(clk),
       .rst_n(rst_n),
-      .ecc_inject_i(ecc_inject_i),
-      .ecc_inject_taken_o(ecc_inject_taken_o),
-      .init_done_o(init_done),
-      .req_i(bank_req),
-      .write_i(bank_write),
-      .row_i(bank_row),
-      .wdata_i(bank_wdata),
-      .plain_read_i(plain_read),
-      .read_sm_i(read_sm),
+      .req_i(port_req),
+      .write_i(port_write),
+      .row_i(port_row),
+      .wdata_i(port_code),
+      .plain_read_i(port_plain_read),
+      .read_sm_i(port_sm),
+      .wb_valid_i(wb_valid),
+      .wb_pair_i(wb_pair),
+      .wb_words_i(wb_words),
+      .wb_code_i(wb_code),
+      .wb_banks_o(wb_banks),
       .rdata_o(bank_rdata),
       .data_o(bank_clean),
       .poison_o(bank_uncorrectable),
@@ -657,59 +670,12 @@ module imd_target
       .bank_corrected_o(bank_corrected)
   );
 
-  assign scrub_push = read_corrected_event.valid && scrub_push_ready;
-
-  // Report one error per cycle, the most severe first
+  // Macro inputs as the banks see them
   always_comb begin
-    chosen_event = '0;
-    if (read_uncorrectable_event.valid) begin
-      chosen_event = read_uncorrectable_event;
-    end else if (atomic_event.valid) begin
-      chosen_event = atomic_event;
-    end else if (read_corrected_event.valid) begin
-      chosen_event = read_corrected_event;
-    end else if (flit_reject[OrderedQueue].valid) begin
-      chosen_event = flit_reject[OrderedQueue];
-    end else if (flit_reject[BulkQueue].valid) begin
-      chosen_event = flit_reject[BulkQueue];
-    end else if (flit_reject[OwnQueue].valid) begin
-      chosen_event = flit_reject[OwnQueue];
-    end else if (warp_reject.valid) begin
-      chosen_event = warp_reject;
-    end
-  end
-
-  // Count every event of the cycle, so the log learns how many went unreported
-  always_comb begin
-    event_count = int'(read_errors) + int'(atomic_event.valid) + int'(atomic_event.second) +
-        int'(flit_reject[OrderedQueue].valid) + int'(flit_reject[BulkQueue].valid) +
-        int'(flit_reject[OwnQueue].valid) + int'(warp_reject.valid);
-  end
-
-  // Count the corrected words of the cycle. An uncorrectable atomic event with a second faulty
-  // word does not say whether that word was corrected, so the decoder flags of its two banks are
-  // read instead, because both words came from memory.
-  always_comb begin
-    corrected_count = int'(read_corrected);
-    if (atomic_event.valid && atomic_event.kind == ErrCorrected) begin
-      corrected_count += 1 + int'(atomic_event.second);
-    end else if (atomic_event.valid && atomic_event.second) begin
-      corrected_count += $countones(bank_corrected[{correct_stage.pair[BankW-2:0], 1'b0}+:2]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_o <= '0;
-    end else begin
-      err_o          <= '0;
-      err_o.valid    <= chosen_event.valid;
-      err_o.kind     <= chosen_event.kind;
-      err_o.source   <= chosen_event.source;
-      err_o.offset   <= chosen_event.offset;
-      err_o.extra    <= chosen_event.valid ? ErrExtraW'(event_count - 1) : '0;
-      err_o.extra_ce <= chosen_event.valid ?
-          ErrExtraW'(corrected_count - int'(chosen_event.kind == ErrCorrected)) : '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      bank_req[bank]   = port_req[bank] || wb_banks[bank];
+      bank_write[bank] = wb_banks[bank] || port_write[bank];
+      bank_row[bank]   = wb_banks[bank] ? RowW'(wb_pair >> (BankW - 1)) : port_row[bank];
     end
   end
 
@@ -733,15 +699,16 @@ module imd_target
   logic unused_queue_outputs;
   assign unused_queue_outputs = ^{flit_slot_head[BulkQueue], flit_read_valid[BulkQueue],
                                   flit_read_words[BulkQueue], flit_group[BulkQueue],
-                                  flit_slot[BulkQueue], flit_bulk[OrderedQueue],
+                                  flit_slot[BulkQueue], flit_written_slot, flit_bulk[OrderedQueue],
                                   flit_bulk[OwnQueue], flit_source[BulkQueue],
                                   flit_source[OwnQueue], flit_pending_ops[OrderedQueue],
                                   flit_pending_ops[OwnQueue], node_cfg_i.rank, node_cfg_i.size,
-                                  node_cfg_i.warps, node_cfg_i.rank_map, chosen_event.second};
+                                  node_cfg_i.warps, node_cfg_i.rank_map, flit_read_slot[BulkQueue],
+                                  flit_written[OrderedQueue], flit_written[OwnQueue]};
 
   assign idle_o = init_done && ingress_empty
                   && flit_busy == '0 && !warp_busy && source_empty == '1 && lrsp_empty
-                  && atomic_idle && scrub_count == '0 && txbar_idle;
+                  && atomic_idle && core_idle && txbar_idle;
 
 `ifndef SYNTHESIS
   no_port_before_sweep_a :
@@ -757,7 +724,7 @@ module imd_target
                      bank_req[bank] |-> int'(bank_row[bank]) < Rows);
     same_address_hold_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     init_done && bank_req[bank] && !wb_banks[bank] && !op_read_banks[bank]
+                     init_done && port_req[bank] && (port_write[bank] || port_plain_read[bank])
                      |-> !(correct_stage.valid && correct_stage.words[bank%2]
                            && int'(correct_stage.pair[BankW-2:0]) == bank / 2
                            && RowW'(correct_stage.pair >> (BankW - 1)) == bank_row[bank])
@@ -769,14 +736,6 @@ module imd_target
                      wb_banks[bank] && init_done |-> bank_write[bank]
                                                      && bank_row[bank] == RowW'(wb_pair >> (BankW - 1)));
   end
-  extra_only_with_report_a :
-  assert property (@(posedge clk) disable iff (!rst_n) err_o.extra != '0 |-> err_o.valid);
-  extra_fits_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   chosen_event.valid |-> event_count <= 2 ** ErrExtraW
-                                          && corrected_count <= event_count);
-  corrected_within_extra_a :
-  assert property (@(posedge clk) disable iff (!rst_n) err_o.extra_ce <= err_o.extra);
   response_slot_reserved_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    flit_pop[OrderedQueue] |-> flit_slot_ready[OrderedQueue]);

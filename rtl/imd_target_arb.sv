@@ -16,13 +16,10 @@ module imd_target_arb
     input  logic                                rst_n,
     input  logic    [    ShareW-1:0]            remote_share_i,
     input  logic                                remote_demand_i,
-    // Atomic pipeline
+    // Atomic pipeline: the operation reading its banks, the next ahead, the next write-back
+    input  astage_t                             enter_stage_i,
     input  astage_t                             correct_stage_i,
-    input  astage_t                             execute_stage_i,
-    input  logic                                wb_valid_i,
-    input  logic    [     PairW-1:0]            wb_pair_i,
-    input  logic    [           1:0]            wb_words_i,
-    output logic    [     Banks-1:0]            wb_banks_o,
+    input  astage_t                             wb_next_i,
     // Operations offered by every source, indexed by src_e
     input  logic    [   Sources-1:0]            op_valid_i,
     input  aop_t    [   Sources-1:0]            op_i,
@@ -42,12 +39,18 @@ module imd_target_arb
   localparam int unsigned QueueSources = 4;
   localparam int unsigned DeficitW = 16;
   localparam int signed DeficitLimit = 4 * 16 * int'(Banks);
+  // The charge comes one cycle late, so the credit side holds one more cycle's entitlement
+  localparam int signed CreditLimit = DeficitLimit + 16 * int'(Banks) + 1;
   localparam int unsigned ShareMax = 16;
 
   typedef logic [Banks-1:0] banks_t;
 
   // Deficit of remote bank cycles in sixteenths
   logic signed [DeficitW-1:0] deficit;
+  logic signed [DeficitW-1:0] deficit_next;
+  logic                       remote_owed;
+  logic                       charge_demand;
+  logic        [         5:0] charge_banks;
   logic                       bulk_first;
   logic        [         1:0] last_source;
 
@@ -58,36 +61,38 @@ module imd_target_arb
   logic                       op_remote;
   logic                       op_local;
   logic                       remote_first;
+  banks_t                     wb_banks;
   banks_t                     op_banks;
   banks_t                     piggyback;
   logic                       op_granted;
   banks_t                     taken;
-  int unsigned                remote_banks;
+  logic        [         5:0] remote_banks;
   int signed                  entitlement;
   int signed                  deficit_sum;
 
-  // Banks written back this cycle
+  // Reserve the banks written back next cycle, whether or not the operation writes
   always_comb begin
-    wb_banks_o = '0;
+    wb_banks = '0;
     for (int word = 0; word < 2; word++) begin
-      wb_banks_o[{wb_pair_i[BankW-2:0], 1'(word)}] = wb_valid_i && wb_words_i[word];
+      wb_banks[{wb_next_i.pair[BankW-2:0], 1'(word)}] = wb_next_i.valid && wb_next_i.words[word];
     end
   end
 
-  // Keep an operation back while a result it needs is not final
+  // Keep an operation back while a result it needs is not final. A granted operation reads its
+  // banks next cycle, so the operation reading now is one ahead and the correct stage two ahead.
   always_comb begin
     for (int source = 0; source < Sources; source++) begin
       logic fp;
       logic ahead;
       logic two_ahead;
       fp = (op_i[source].kind == AopAmo) && amo_is_fp(op_i[source].amo);
-      ahead = correct_stage_i.valid && correct_stage_i.pair == op_i[source].pair
-              && |(correct_stage_i.words & op_i[source].words);
-      two_ahead = execute_stage_i.valid && execute_stage_i.pair == op_i[source].pair
-                  && |(execute_stage_i.words & op_i[source].words);
+      ahead = enter_stage_i.valid && enter_stage_i.pair == op_i[source].pair
+              && |(enter_stage_i.words & op_i[source].words);
+      two_ahead = correct_stage_i.valid && correct_stage_i.pair == op_i[source].pair
+                  && |(correct_stage_i.words & op_i[source].words);
       eligible[source] = op_valid_i[source]
-                         && !(ahead && (correct_stage_i.fp || fp))
-                         && !(two_ahead && execute_stage_i.fp);
+                         && !(ahead && (enter_stage_i.fp || fp))
+                         && !(two_ahead && correct_stage_i.fp);
     end
   end
 
@@ -121,7 +126,8 @@ module imd_target_arb
   assign op_remote = picked[SrcOrdered] || picked[SrcBulk];
   assign op_local  = picked[SrcOwn] || picked[SrcLocal];
 
-  // An operation may share a bank with the write-back of the same word and take its value
+  // An operation may share a bank with the write-back of the same word and take its value, which
+  // the pipeline keeps whether or not it was written
   always_comb begin
     op_banks  = '0;
     piggyback = '0;
@@ -129,8 +135,8 @@ module imd_target_arb
       op_banks[{op.pair[BankW-2:0], 1'(word)}] = (picked != '0) && op.words[word];
       piggyback[{
         op.pair[BankW-2:0], 1'(word)
-      }] = (picked != '0) && op.words[word] && wb_valid_i && wb_words_i[word] &&
-          wb_pair_i == op.pair;
+      }] = (picked != '0) && op.words[word] && wb_next_i.valid && wb_next_i.words[word] &&
+          wb_next_i.pair == op.pair;
     end
   end
 
@@ -149,7 +155,7 @@ module imd_target_arb
   // Grant in priority order: write-back, scrub, then the side that is owed bank cycles
   always_comb begin
     logic first_remote;
-    taken         = wb_banks_o;
+    taken         = wb_banks;
     op_granted    = 1'b0;
     plain_grant_o = '0;
     first_remote  = remote_first;
@@ -196,32 +202,40 @@ module imd_target_arb
   assign op_grant_o = op_granted ? picked : '0;
   assign op_read_banks_o = op_granted ? op_banks & ~piggyback : '0;
 
-  // Charge the share for every bank cycle while remote requests wait
+  // Charge the share for every bank cycle while remote requests wait, from last cycle's
+  // registered grants, so the charge stays off the grant path
   always_comb begin
     int unsigned share;
     share = (int'(remote_share_i) > ShareMax) ? ShareMax : int'(remote_share_i);
     entitlement = int'(share * Banks) + ((share != 0) ? 1 : 0);
-    remote_banks = $countones(plain_grant_o[Ordered] | plain_grant_o[Bulk]) +
-        ((op_granted && op_remote) ? $countones(op_banks) : 0);
-    deficit_sum = int'(deficit) + entitlement - 16 * int'(remote_banks);
+    remote_banks = 6'($countones(plain_grant_o[Ordered] | plain_grant_o[Bulk])) +
+        ((op_granted && op_remote) ? 6'($countones(op_banks)) : 6'd0);
+    deficit_sum = int'(deficit) + entitlement - 16 * int'(charge_banks);
+    if (!charge_demand) begin
+      deficit_next = deficit;
+    end else if (deficit_sum > CreditLimit) begin
+      deficit_next = DeficitW'(CreditLimit);
+    end else if (deficit_sum < -DeficitLimit) begin
+      deficit_next = DeficitW'(-DeficitLimit);
+    end else begin
+      deficit_next = DeficitW'(deficit_sum);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      deficit     <= '0;
-      bulk_first  <= 1'b0;
-      last_source <= '0;
+      deficit       <= '0;
+      remote_owed   <= 1'b0;
+      charge_demand <= 1'b0;
+      charge_banks  <= '0;
+      bulk_first    <= 1'b0;
+      last_source   <= '0;
     end else begin
-      bulk_first <= !bulk_first;
-      if (remote_demand_i) begin
-        if (deficit_sum > DeficitLimit) begin
-          deficit <= DeficitW'(DeficitLimit);
-        end else if (deficit_sum < -DeficitLimit) begin
-          deficit <= DeficitW'(-DeficitLimit);
-        end else begin
-          deficit <= DeficitW'(deficit_sum);
-        end
-      end
+      bulk_first    <= !bulk_first;
+      charge_demand <= remote_demand_i;
+      charge_banks  <= remote_banks;
+      deficit       <= deficit_next;
+      remote_owed   <= deficit_next > 0;
       if (op_granted && !picked[SrcScrub]) begin
         for (int source = 0; source < QueueSources; source++) begin
           if (picked[source]) begin
@@ -232,8 +246,12 @@ module imd_target_arb
     end
   end
 
+  // A write-back reserves its banks whatever its kind
+  logic unused_wb_fp;
+  assign unused_wb_fp = wb_next_i.fp;
+
   // Ignore credit left from a higher share once the share is 0
-  assign remote_first = deficit > 0 && remote_share_i != '0;
+  assign remote_first = remote_owed && remote_share_i != '0;
 
 `ifndef SYNTHESIS
   banks_granted_once_a :
@@ -247,12 +265,12 @@ module imd_target_arb
   write_back_priority_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ((plain_grant_o[Ordered] | plain_grant_o[Bulk] | plain_grant_o[Local]
-                     | op_read_banks_o) & wb_banks_o) == '0);
+                     | op_read_banks_o) & wb_banks) == '0);
   one_pick_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(picked));
   deficit_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   int'(deficit) <= DeficitLimit && int'(deficit) >= -DeficitLimit);
+                   int'(deficit) <= CreditLimit && int'(deficit) >= -DeficitLimit);
 `endif
 
 endmodule

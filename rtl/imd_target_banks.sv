@@ -14,16 +14,19 @@ module imd_target_banks
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
-    input  ecc_inject_t                           ecc_inject_i,
-    output logic                                  ecc_inject_taken_o,
-    output logic                                  init_done_o,
-    // Bank ports after the sweep
+    // Bank port registers
     input  logic        [Banks-1:0]               req_i,
     input  logic        [Banks-1:0]               write_i,
     input  logic        [Banks-1:0][    RowW-1:0] row_i,
     input  logic        [Banks-1:0][   CodeW-1:0] wdata_i,
     input  logic        [Banks-1:0]               plain_read_i,
     input  logic        [Banks-1:0][     SmW-1:0] read_sm_i,
+    // Write-back of the atomic pipeline, ahead of the port registers
+    input  logic                                  wb_valid_i,
+    input  logic        [    PairW-1:0]           wb_pair_i,
+    input  logic        [          1:0]           wb_words_i,
+    input  logic        [          1:0][CodeW-1:0] wb_code_i,
+    output logic        [Banks-1:0]               wb_banks_o,
     // Read data one cycle later: raw codes, decoded words and poison
     output logic        [Banks-1:0][   CodeW-1:0] rdata_o,
     output logic        [Banks-1:0][        31:0] data_o,
@@ -41,89 +44,35 @@ module imd_target_banks
   localparam int unsigned Rows = bank_rows(Cfg);
   localparam int unsigned RowAddrW = $clog2(Rows);
 
-  logic                                 init_done;
-  logic [RowAddrW-1:0]                  sweep_row;
-  logic [   CodeW-1:0]                  zero_code;
-  logic [   Banks-1:0]                  req;
-  logic [   Banks-1:0]                  write;
-  logic [   Banks-1:0][    RowW-1:0]    row;
-  logic [   Banks-1:0][   CodeW-1:0]    wdata;
-  logic [   Banks-1:0]                  inject_bank;
-  logic                                 inject;
-  logic [   Banks-1:0][        31:0]    bank_data;
-  logic [   Banks-1:0]                  bank_corrected;
-  logic [   Banks-1:0]                  plain_read_q;
-  logic [   Banks-1:0][    RowW-1:0]    read_row_q;
-  logic [   Banks-1:0][     SmW-1:0]    read_sm_q;
+  logic [Banks-1:0]                  req;
+  logic [Banks-1:0]                  write;
+  logic [Banks-1:0][    RowW-1:0]    row;
+  logic [Banks-1:0][   CodeW-1:0]    wdata;
+  logic [Banks-1:0][        31:0]    bank_data;
+  logic [Banks-1:0]                  bank_corrected;
+  logic [Banks-1:0]                  plain_read_q;
+  logic [Banks-1:0][    RowW-1:0]    read_row_q;
+  logic [Banks-1:0][     SmW-1:0]    read_sm_q;
 
-  // Sweep every row of every bank to zero with good check bits
-  if (Cfg.ecc) begin : g_zero_ecc
-    logic [EccWordW-1:0] code;
-    imd_secded_enc u_zero (
-        .data_i('0),
-        .code_o(code)
-    );
-    assign zero_code = CodeW'(code);
-  end else begin : g_zero_plain
-    assign zero_code = '0;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_done <= 1'b0;
-      sweep_row <= '0;
-    end else if (!init_done) begin
-      if (sweep_row == RowAddrW'(Rows - 1)) begin
-        init_done <= 1'b1;
-      end else begin
-        sweep_row <= sweep_row + 1'b1;
-      end
+  // Banks written back this cycle
+  always_comb begin
+    wb_banks_o = '0;
+    for (int word = 0; word < 2; word++) begin
+      wb_banks_o[{wb_pair_i[BankW-2:0], 1'(word)}] = wb_valid_i && wb_words_i[word];
     end
   end
 
-  assign init_done_o = init_done;
-
-  // The sweep owns every bank until it ends
+  // The write-back takes its banks from the port registers
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
-      req[bank]   = init_done ? req_i[bank] : 1'b1;
-      write[bank] = init_done ? write_i[bank] : 1'b1;
-      row[bank]   = init_done ? row_i[bank] : RowW'(sweep_row);
-      wdata[bank] = init_done ? wdata_i[bank] : zero_code;
-    end
-  end
-
-  // Flip data bits of the lowest bank written in the first write cycle after an arm
-  always_comb begin
-    inject_bank = '0;
-    for (int bank = Banks - 1; bank >= 0; bank--) begin
-      if (req[bank] && write[bank]) begin
-        inject_bank = '0;
-        inject_bank[bank] = 1'b1;
-      end
-    end
-  end
-
-  // The control unit drops the arm one cycle after the pulse, so skip that cycle
-  assign inject = init_done && ecc_inject_i.armed && !ecc_inject_taken_o && (inject_bank != '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_inject_taken_o <= 1'b0;
-    end else begin
-      ecc_inject_taken_o <= inject;
+      req[bank]   = req_i[bank] || wb_banks_o[bank];
+      write[bank] = wb_banks_o[bank] || write_i[bank];
+      row[bank]   = wb_banks_o[bank] ? RowW'(wb_pair_i >> (BankW - 1)) : row_i[bank];
+      wdata[bank] = wb_banks_o[bank] ? wb_code_i[bank%2] : wdata_i[bank];
     end
   end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    logic [CodeW-1:0] code_in;
-    logic [CodeW-1:0] flip;
-
-    // Without ECC an injection is acknowledged and leaves the data alone
-    assign flip = (Cfg.ecc && inject && inject_bank[bank])
-                  ? CodeW'(ecc_inject_i.double_bit ? 2'b11 : 2'b01) : '0;
-    assign code_in = wdata[bank] ^ flip;
-
     imd_sram_1rw #(
         .Depth(Rows),
         .Width(CodeW)
@@ -132,7 +81,7 @@ module imd_target_banks
         .req_i(req[bank]),
         .write_i(write[bank]),
         .addr_i(RowAddrW'(row[bank])),
-        .wdata_i(code_in),
+        .wdata_i(wdata[bank]),
         .rdata_o(rdata_o[bank])
     );
 
@@ -198,10 +147,8 @@ module imd_target_banks
   assign bank_corrected_o = bank_corrected;
 
 `ifndef SYNTHESIS
-  no_port_during_sweep_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> req_i == '0);
-  inject_one_bank_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(inject_bank));
+  write_back_alone_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_i & wb_banks_o) == '0);
   for (genvar bank = 0; bank < Banks; bank++) begin : g_checks
     row_in_range_a :
     assert property (@(posedge clk) disable iff (!rst_n) req[bank] |-> int'(row[bank]) < Rows);

@@ -12,7 +12,9 @@ module imd_target_flit
     localparam int unsigned BankW = $clog2(Banks),
     localparam int unsigned GroupW = BankW - FlitPosW,
     localparam int unsigned RowW = WordOffsetW - BankW,
-    localparam int unsigned CodeW = bank_word_bits(Cfg)
+    localparam int unsigned CodeW = bank_word_bits(Cfg),
+    localparam int unsigned OpSources = 5,
+    localparam int unsigned Holders = OpSources + 3
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -41,16 +43,22 @@ module imd_target_flit
     input  logic                                      op_grant_i,
     input  logic                                      op_done_i,
     output logic         [PendingOpsW-1:0]            pending_ops_o,
-    // Words the atomic pipeline has read and not yet written
+    // Words of every operation source's offer, and words the atomic pipeline reads now or has
+    // read and not yet written
+    input  astage_t      [  OpSources-1:0]            op_hold_i,
+    input  astage_t                                   enter_stage_i,
     input  astage_t                                   correct_stage_i,
     input  astage_t                                   execute_stage_i,
-    // Read return and retirement
+    // Reads in the cycle the banks are read, and retirement
     output logic                                      read_valid_o,
     output logic         [  FlitWords-1:0]            read_words_o,
     output logic         [     GroupW-1:0]            group_o,
-    output logic         [      SlotW-1:0]            slot_o,
+    output logic         [      SlotW-1:0]            read_slot_o,
     output logic         [        SmW-1:0]            source_o,
     output logic                                      retire_o,
+    output logic         [      SlotW-1:0]            slot_o,
+    output logic                                      written_o,
+    output logic         [      SlotW-1:0]            written_slot_o,
     output bulk_retire_t                              bulk_o,
     output err_event_t                                reject_o,
     output logic                                      busy_o,
@@ -90,16 +98,38 @@ module imd_target_flit
   logic      [     PairW-1:0]            update_pair;
   logic      [ RunBytesW-1:0]            update_bytes;
   logic      [       SmW-1:0]            update_sm;
-  logic      [     Banks-1:0]            update_banks;
-  logic      [     Banks-1:0]            granted_last;
-  logic      [     Banks-1:0]            wanted_banks;
   logic                                  update_move;
   logic                                  update_room;
-  logic                                  update_urgent;
-  logic                                  update_offer;
   logic                                  update_granted;
   logic      [UpdateAgeW-1:0]            update_age;
   aop_t                                  update_op;
+
+  // Next state and the offer registered from it
+  logic                                  head_valid_n;
+  logic      [ FlitWords-1:0]            head_plain_n;
+  logic      [ FlitWords-1:0]            head_ops_n;
+  logic                                  head_barrier_n;
+  req_flit_t                             head_flit_n;
+  logic                                  head_write_n;
+  logic      [     SlotW-1:0]            head_slot_n;
+  logic                                  head_count_n;
+  logic      [FlitBytesW-1:0]            head_bytes_n;
+  logic      [ RunBytesW-1:0]            run_bytes_n;
+  logic      [           1:0]            run_flits_n;
+  logic                                  update_valid_n;
+  logic      [     PairW-1:0]            update_pair_n;
+  logic      [ RunBytesW-1:0]            update_bytes_n;
+  logic      [       SmW-1:0]            update_sm_n;
+  logic      [UpdateAgeW-1:0]            update_age_n;
+  logic      [     Banks-1:0]            update_banks_n;
+  logic      [ FlitWords-1:0]            update_held_n;
+  logic      [     Banks-1:0]            wanted_n;
+  logic                                  update_urgent_n;
+  logic                                  update_offer_n;
+  logic      [ FlitWords-1:0]            offer_plain_n;
+  logic      [ FlitWords-1:0]            offer_plain;
+  logic      [  FlitPosW-1:0]            op_position_n;
+  logic                                  barrier_offer_n;
 
   // Decode of the queue head
   logic                                  live_ok;
@@ -127,19 +157,23 @@ module imd_target_flit
   // Per-cycle state
   logic      [ FlitWords-1:0]            granted_words;
   logic      [ FlitWords-1:0]            held_words;
+  logic      [ FlitWords-1:0]            load_held;
+  astage_t   [   Holders-1:0]            holders;
   logic      [ FlitWords-1:0]            op_onehot;
-  logic      [  FlitPosW-1:0]            op_position;
+  logic                                  word_op_granted;
+  logic                                  barrier_offered;
   logic      [ FlitWords-1:0]            plain_next;
   logic      [ FlitWords-1:0]            ops_next;
   logic      [ InflightW-1:0]            inflight_next;
   logic      [    GroupW-1:0]            group;
+  logic      [    GroupW-1:0]            read_group_q;
+  logic      [     SlotW-1:0]            read_slot_q;
   logic      [ FlitWords-1:0][CodeW-1:0] word_code;
+  logic      [ FlitWords-1:0][CodeW-1:0] load_code;
   logic                                  next_joins;
   logic                                  join_run;
-  logic                                  barrier_offer;
   logic                                  barrier_granted;
   logic                                  run_close;
-  logic      [ FlitWords-1:0]            update_held;
   aop_t                                  word_op;
   aop_t                                  barrier_op;
 
@@ -209,6 +243,43 @@ module imd_target_flit
     end
   end
 
+  // Take this cycle's grants
+  assign group = head_flit.sector[GroupW-1:0];
+  assign row_o = RowW'(head_flit.sector >> GroupW);
+
+  // Take the group's grants apart from the offer, because the arbiter's grant depends on the
+  // offer and one block for both would read as a combinational loop
+  assign granted_words = FlitWords'(plain_grant_i >> (FlitWords * group)) & head_plain;
+
+  assign op_onehot = head_ops & ~(head_ops - 1'b1);
+  assign update_granted = op_grant_i && update_valid;
+  assign word_op_granted = op_grant_i && !update_valid && head_ops != '0;
+  assign barrier_granted = op_grant_i && !update_valid && head_ops == '0;
+  assign barrier_offered = op_valid_o && !update_valid && head_ops == '0;
+
+  // Let the next flit for the same barrier carry this flit's bytes, up to the end of a packet.
+  // Once the update is offered it is not taken back, so its count cannot change under a grant.
+  assign next_joins = peek_valid_i && (!needs_slot || slot_ready_i) && load_status == StOk
+                      && load_barrier && load_count && queue_flit_i.op == head_flit.op
+                      && queue_flit_i.txbar == head_flit.txbar;
+  assign join_run = head_barrier && head_count && next_joins && run_flits != 2'(RunFlits - 1)
+                    && head_flit.sector[1:0] != 2'b11 && !head_flit.copy_last
+                    && !barrier_offered;
+
+  // Hand the bulk head's update on in the cycle its last word is granted
+  assign update_room = !update_valid || update_granted;
+  assign update_move = (Source == SrcBulk) && head_valid && head_barrier && plain_next == '0
+                       && ops_next == '0 && !join_run && update_room;
+  assign run_close = barrier_granted || update_move;
+
+  // Retire once every word is granted and the barrier update has entered the pipeline or, on
+  // the bulk head, has been handed on
+  assign plain_next = head_plain & ~granted_words;
+  assign ops_next = head_ops & ~(word_op_granted ? op_onehot : '0);
+  assign inflight_next = inflight + InflightW'(op_grant_i) - InflightW'(op_done_i);
+  assign retire_o = head_valid && plain_next == '0 && ops_next == '0
+                    && (!head_barrier || barrier_granted || join_run || update_move);
+
   // Reserve the response, or the bulk acknowledgment of a copy's last flit
   assign needs_slot = (Source != SrcBulk) || queue_flit_i.copy_last;
   assign load = queue_valid_i && (!head_valid || retire_o) && (!needs_slot || slot_ready_i);
@@ -230,7 +301,38 @@ module imd_target_flit
     slot_head_o.hold = load_barrier;
   end
 
-  // Load and advance the head
+  // Next state of the head
+  always_comb begin
+    head_valid_n   = load || (head_valid && !retire_o);
+    head_plain_n   = load ? load_plain : plain_next;
+    head_ops_n     = load ? load_ops : ops_next;
+    head_barrier_n = load ? load_barrier : head_barrier && !retire_o && !barrier_granted;
+    head_flit_n    = load ? queue_flit_i : head_flit;
+    head_write_n   = load ? load_write : head_write;
+    head_slot_n    = load ? slot_index_i : head_slot;
+    head_count_n   = load ? load_count : head_count;
+    head_bytes_n   = load ? load_bytes : head_bytes;
+    run_bytes_n    = run_bytes;
+    run_flits_n    = run_flits;
+    if (retire_o && join_run) begin
+      run_bytes_n = run_bytes + RunBytesW'(head_bytes);
+      run_flits_n = run_flits + 1'b1;
+    end else if (run_close) begin
+      run_bytes_n = '0;
+      run_flits_n = '0;
+    end
+    update_valid_n = update_move || (update_valid && !update_granted);
+    update_pair_n  = update_move ? PairW'(head_flit.txbar) : update_pair;
+    update_bytes_n = update_move ? run_bytes + RunBytesW'(head_bytes) : update_bytes;
+    update_sm_n    = update_move ? head_flit.source : update_sm;
+    update_age_n   = update_age;
+    if (update_move) begin
+      update_age_n = '0;
+    end else if (update_valid && !(&update_age)) begin
+      update_age_n = update_age + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid   <= 1'b0;
@@ -240,129 +342,144 @@ module imd_target_flit
       inflight     <= '0;
       run_bytes    <= '0;
       run_flits    <= '0;
+      update_valid <= 1'b0;
+      update_age   <= '0;
     end else begin
-      inflight <= inflight_next;
-      if (load) begin
-        head_valid   <= 1'b1;
-        head_plain   <= load_plain;
-        head_ops     <= load_ops;
-        head_barrier <= load_barrier;
-      end else begin
-        head_valid   <= head_valid && !retire_o;
-        head_plain   <= plain_next;
-        head_ops     <= ops_next;
-        head_barrier <= head_barrier && !retire_o && !barrier_granted;
-      end
-      if (retire_o && join_run) begin
-        run_bytes <= run_bytes + RunBytesW'(head_bytes);
-        run_flits <= run_flits + 1'b1;
-      end else if (run_close) begin
-        run_bytes <= '0;
-        run_flits <= '0;
-      end
+      head_valid   <= head_valid_n;
+      head_plain   <= head_plain_n;
+      head_ops     <= head_ops_n;
+      head_barrier <= head_barrier_n;
+      inflight     <= inflight_next;
+      run_bytes    <= run_bytes_n;
+      run_flits    <= run_flits_n;
+      update_valid <= update_valid_n;
+      update_age   <= update_age_n;
     end
   end
 
   always_ff @(posedge clk) begin
+    head_flit    <= head_flit_n;
+    head_write   <= head_write_n;
+    head_slot    <= head_slot_n;
+    head_count   <= head_count_n;
+    head_bytes   <= head_bytes_n;
+    update_pair  <= update_pair_n;
+    update_bytes <= update_bytes_n;
+    update_sm    <= update_sm_n;
     if (load) begin
-      head_flit   <= queue_flit_i;
       head_status <= load_status;
       head_read   <= load_read;
-      head_write  <= load_write;
       head_pair   <= load_pair;
-      head_slot   <= slot_index_i;
-      head_count  <= load_count;
-      head_bytes  <= load_bytes;
+      word_code   <= load_code;
     end
   end
 
-  // Place the sector's words on their banks
-  assign group   = head_flit.sector[GroupW-1:0];
-  assign row_o   = RowW'(head_flit.sector >> GroupW);
-  assign group_o = group;
-
+  // Encode the write data as the flit moves up
   for (genvar word = 0; word < FlitWords; word++) begin : g_encode
     if (Cfg.ecc) begin : g_ecc
       logic [EccWordW-1:0] code;
       imd_secded_enc u_encode (
-          .data_i(head_flit.data[32*word+:32]),
+          .data_i(queue_flit_i.data[32*word+:32]),
           .code_o(code)
       );
-      assign word_code[word] = CodeW'(code);
+      assign load_code[word] = CodeW'(code);
     end else begin : g_plain
-      assign word_code[word] = CodeW'(head_flit.data[32*word+:32]);
+      assign load_code[word] = CodeW'(queue_flit_i.data[32*word+:32]);
     end
   end
 
   // The hold does not depend on the kind of operation
   logic unused_stage_fp;
-  assign unused_stage_fp = correct_stage_i.fp ^ execute_stage_i.fp;
+  always_comb begin
+    unused_stage_fp = 1'b0;
+    for (int index = 0; index < Holders; index++) begin
+      unused_stage_fp = unused_stage_fp ^ holders[index].fp;
+    end
+  end
 
-  // Hold words that an operation ahead has read and not yet written, or not yet read
+  assign holders = {execute_stage_i, correct_stage_i, enter_stage_i, op_hold_i};
+
+  // Hold words that an operation offered or in the pipeline will write, from registers only: the
+  // offers of every operation source, the operation reading its banks and the stages ahead
   always_comb begin
     for (int word = 0; word < FlitWords; word++) begin
       logic [PairW-1:0] pair;
+      logic [PairW-1:0] load_pair_index;
       pair = PairW'({head_flit.sector, 2'(word / 2)});
-      update_held[word] = update_valid && update_pair == pair;
-      held_words[word] =
-          (correct_stage_i.valid && correct_stage_i.pair == pair && correct_stage_i.words[word%2])
-          || (execute_stage_i.valid && execute_stage_i.pair == pair
-              && execute_stage_i.words[word%2])
-          || update_held[word];
+      load_pair_index = PairW'({queue_flit_i.sector, 2'(word / 2)});
+      held_words[word] = 1'b0;
+      load_held[word] = 1'b0;
+      for (int index = 0; index < Holders; index++) begin
+        if (holders[index].valid && holders[index].words[word%2]) begin
+          held_words[word] = held_words[word] || holders[index].pair == pair;
+          load_held[word] = load_held[word] || holders[index].pair == load_pair_index;
+        end
+      end
+      update_held_n[word] = update_valid_n && update_pair_n
+                            == PairW'({head_flit_n.sector, 2'(word / 2)});
+    end
+  end
+
+  // Offer next cycle's plain words
+  always_comb begin
+    offer_plain_n = head_plain_n & ~(load ? load_held : held_words) & ~update_held_n;
+    wanted_n      = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (bank / FlitWords == int'(head_flit_n.sector[GroupW-1:0])) begin
+        wanted_n[bank] = head_valid_n && head_plain_n[bank%FlitWords];
+      end
     end
   end
 
   always_comb begin
-    wanted_banks  = '0;
     plain_banks_o = '0;
     pair_banks_o  = '0;
     write_code_o  = '0;
     for (int bank = 0; bank < Banks; bank++) begin
       if (bank / FlitWords == int'(group)) begin
-        wanted_banks[bank] = head_valid && head_plain[bank%FlitWords];
-        plain_banks_o[bank] = wanted_banks[bank] && !held_words[bank%FlitWords];
-        pair_banks_o[bank] = head_pair[bank%FlitWords];
-        write_code_o[bank] = word_code[bank%FlitWords];
+        plain_banks_o[bank] = offer_plain[bank%FlitWords];
+        pair_banks_o[bank]  = head_pair[bank%FlitWords];
+        write_code_o[bank]  = word_code[bank%FlitWords];
       end
     end
   end
-
-  // Take the group's grants apart from the offer, because the arbiter's grant depends on the
-  // offer and one block for both would read as a combinational loop
-  assign granted_words = FlitWords'(plain_grant_i >> (FlitWords * group)) & head_plain;
 
   assign plain_write_o = head_write;
 
-  // Offer the lowest pending operation
-  always_comb begin
-    op_onehot   = head_ops & ~(head_ops - 1'b1);
-    op_position = '0;
+  // Pick the next operation word: the lowest of the loaded flit, or the lowest left after a grant
+  function automatic logic [FlitPosW-1:0] lowest_word(logic [FlitWords-1:0] words);
+    logic [FlitPosW-1:0] position;
+    position = '0;
     for (int word = FlitWords - 1; word >= 0; word--) begin
-      if (head_ops[word]) begin
-        op_position = FlitPosW'(word);
+      if (words[word]) begin
+        position = FlitPosW'(word);
       end
     end
-  end
+    return position;
+  endfunction
+
+  assign op_position_n = load ? lowest_word(load_ops)
+                       : word_op_granted ? lowest_word(head_ops & ~op_onehot) : lowest_word(head_ops);
 
   always_comb begin
     logic [2*FlitBits-1:0] data;
     logic [           8:0] position;
     logic [           8:0] half_position;
-    data            = {FlitBits'(0), head_flit.data};
-    position        = {1'b0, op_position, 5'b0};
-    half_position   = {2'b0, op_position[1:0], 5'b0};
+    data            = {FlitBits'(0), head_flit_n.data};
+    position        = {1'b0, op_position_n, 5'b0};
+    half_position   = {2'b0, op_position_n[1:0], 5'b0};
     word_op         = '0;
-    word_op.kind    = head_write ? AopMerge : AopAmo;
-    word_op.amo     = head_flit.amo;
-    word_op.wide    = head_flit.wide && !head_write;
-    word_op.pair    = PairW'({head_flit.sector, op_position[FlitPosW-1:1]});
-    word_op.words   = word_op.wide ? 2'b11 : (op_position[0] ? 2'b10 : 2'b01);
+    word_op.kind    = head_write_n ? AopMerge : AopAmo;
+    word_op.amo     = head_flit_n.amo;
+    word_op.wide    = head_flit_n.wide && !head_write_n;
+    word_op.pair    = PairW'({head_flit_n.sector, op_position_n[FlitPosW-1:1]});
+    word_op.words   = word_op.wide ? 2'b11 : (op_position_n[0] ? 2'b10 : 2'b01);
     word_op.source  = Source;
-    word_op.sm      = head_flit.source;
-    word_op.slot    = head_slot;
-    word_op.lane    = LaneW'(op_position);
-    word_op.byte_en = head_flit.byte_en[4*op_position+:4];
-    if (head_flit.amo == AmoCas && !head_write) begin
+    word_op.sm      = head_flit_n.source;
+    word_op.slot    = head_slot_n;
+    word_op.lane    = LaneW'(op_position_n);
+    word_op.byte_en = head_flit_n.byte_en[4*op_position_n+:4];
+    if (head_flit_n.amo == AmoCas && !head_write_n) begin
       word_op.operand = data[half_position+:64];
       word_op.swap    = data[9'(FlitBits/2)+half_position+:64];
     end else begin
@@ -374,120 +491,82 @@ module imd_target_flit
     end
   end
 
-  // Let the next flit for the same barrier carry this flit's bytes, up to the end of a packet
-  assign next_joins = peek_valid_i && (!needs_slot || slot_ready_i) && load_status == StOk
-                      && load_barrier && load_count && queue_flit_i.op == head_flit.op
-                      && queue_flit_i.txbar == head_flit.txbar;
-  assign join_run = head_barrier && head_count && next_joins && run_flits != 2'(RunFlits - 1)
-                    && head_flit.sector[1:0] != 2'b11 && !head_flit.copy_last;
-
   // Update the barrier once the data is written and no later flit takes the count on
-  assign barrier_offer = (Source != SrcBulk) && head_valid && head_barrier && head_plain == '0
-                         && head_ops == '0 && !join_run;
-  assign barrier_granted = op_grant_i && barrier_offer;
-  assign run_close = barrier_granted || update_move;
+  assign barrier_offer_n = (Source != SrcBulk) && head_valid_n && head_barrier_n
+                           && head_plain_n == '0 && head_ops_n == '0;
 
   always_comb begin
     logic [31:0] expected;
-    expected = head_flit.data[64*head_flit.txbar[1:0]+:32];
+    expected = head_flit_n.data[64*head_flit_n.txbar[1:0]+:32];
     barrier_op = '0;
     barrier_op.kind = AopTxbar;
     barrier_op.amo = AmoAdd;
     barrier_op.wide = 1'b1;
-    barrier_op.pair = PairW'(head_flit.txbar);
+    barrier_op.pair = PairW'(head_flit_n.txbar);
     barrier_op.words = 2'b11;
     barrier_op.source = Source;
-    barrier_op.sm = head_flit.source;
-    barrier_op.slot = head_slot;
-    barrier_op.lane = LaneW'({head_flit.txbar[1:0], 1'b0});
+    barrier_op.sm = head_flit_n.source;
+    barrier_op.slot = head_slot_n;
+    barrier_op.lane = LaneW'({head_flit_n.txbar[1:0], 1'b0});
     barrier_op.byte_en = 4'hf;
-    barrier_op.operand[31:0]   = head_count ? -32'(run_bytes + RunBytesW'(head_bytes))
-                                 : ((head_flit.op == ReqTxbarExpect) ? expected : '0);
-    barrier_op.operand[47:32] = head_count ? 16'h0 : 16'h1;
-  end
-
-  // Hand the bulk head's update on in the cycle its last word is granted
-  assign update_room = !update_valid || update_granted;
-  assign update_move = (Source == SrcBulk) && head_valid && head_barrier && plain_next == '0
-                       && ops_next == '0 && !join_run && update_room;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      update_valid <= 1'b0;
-      update_age   <= '0;
-      granted_last <= '0;
-    end else begin
-      update_valid <= update_move || (update_valid && !update_granted);
-      granted_last <= plain_grant_i;
-      if (update_move) begin
-        update_age <= '0;
-      end else if (update_valid && !(&update_age)) begin
-        update_age <= update_age + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (update_move) begin
-      update_pair  <= PairW'(head_flit.txbar);
-      update_bytes <= run_bytes + RunBytesW'(head_bytes);
-      update_sm    <= head_flit.source;
-    end
+    barrier_op.operand[31:0]   = head_count_n ? -32'(run_bytes_n + RunBytesW'(head_bytes_n))
+                                 : ((head_flit_n.op == ReqTxbarExpect) ? expected : '0);
+    barrier_op.operand[47:32] = head_count_n ? 16'h0 : 16'h1;
   end
 
   always_comb begin
-    update_banks = '0;
+    update_banks_n = '0;
     for (int word = 0; word < 2; word++) begin
-      update_banks[{update_pair[BankW-2:0], 1'(word)}] = 1'b1;
+      update_banks_n[{update_pair_n[BankW-2:0], 1'(word)}] = 1'b1;
     end
   end
 
   // Keep the update off the banks the data stream is using. A packet's flits come one per
-  // cycle, so banks granted last cycle come back at the update's write-back four cycles on.
+  // cycle, so banks granted this cycle come back at the update's write-back four cycles on.
   // With 16 banks every slot meets the data at its read or its write-back, so after a short
   // wait only the read is kept clear.
-  assign update_urgent = head_valid && (head_plain & ~update_held) == '0
-                         && (head_plain != '0 || head_ops != '0 || (head_barrier && !join_run));
-  assign update_offer = update_valid
-                        && (update_urgent || ((wanted_banks & update_banks) == '0
-                                              && ((granted_last & update_banks) == '0
-                                                  || int'(update_age) >= UpdatePatience)));
-  assign update_granted = op_grant_i && update_valid;
+  assign update_urgent_n = head_valid_n && (head_plain_n & ~update_held_n) == '0
+                           && (head_plain_n != '0 || head_ops_n != '0 || head_barrier_n);
+  assign update_offer_n = update_valid_n
+                          && (update_urgent_n || ((wanted_n & update_banks_n) == '0
+                                                  && ((plain_grant_i & update_banks_n) == '0
+                                                      || int'(update_age_n) >= UpdatePatience)));
 
   always_comb begin
     update_op               = '0;
     update_op.kind          = AopTxbar;
     update_op.amo           = AmoAdd;
     update_op.wide          = 1'b1;
-    update_op.pair          = update_pair;
+    update_op.pair          = update_pair_n;
     update_op.words         = 2'b11;
     update_op.source        = Source;
-    update_op.sm            = update_sm;
-    update_op.lane          = LaneW'({update_pair[1:0], 1'b0});
+    update_op.sm            = update_sm_n;
+    update_op.lane          = LaneW'({update_pair_n[1:0], 1'b0});
     update_op.byte_en       = 4'hf;
-    update_op.operand[31:0] = -32'(update_bytes);
+    update_op.operand[31:0] = -32'(update_bytes_n);
   end
 
   // Offer the waiting update first, so the head's operations follow it in order
-  always_comb begin
-    if (update_valid) begin
-      op_o = update_op;
-    end else if (head_ops != '0) begin
-      op_o = word_op;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_plain <= '0;
+      op_valid_o  <= 1'b0;
     end else begin
-      op_o = barrier_op;
+      offer_plain <= offer_plain_n;
+      op_valid_o  <= update_valid_n ? update_offer_n
+                                    : head_valid_n && (head_ops_n != '0 || barrier_offer_n);
     end
   end
 
-  assign op_valid_o = update_valid ? update_offer : head_valid && (head_ops != '0 || barrier_offer);
-
-  // Retire once every word is granted and the barrier update has entered the pipeline or, on
-  // the bulk head, has been handed on
-  assign plain_next = head_plain & ~granted_words;
-  assign ops_next = head_ops & ~((op_grant_i && !update_valid) ? op_onehot : '0);
-  assign inflight_next = inflight + InflightW'(op_grant_i) - InflightW'(op_done_i);
-  assign retire_o = head_valid && plain_next == '0 && ops_next == '0
-                    && (!head_barrier || barrier_granted || join_run || update_move);
+  always_ff @(posedge clk) begin
+    if (update_valid_n) begin
+      op_o <= update_op;
+    end else if (head_ops_n != '0) begin
+      op_o <= word_op;
+    end else begin
+      op_o <= barrier_op;
+    end
+  end
 
   // Operations still to write back once this cycle is over, the waiting update included
   assign pending_ops_o = inflight_next + PendingOpsW'(update_move || (update_valid
@@ -498,20 +577,46 @@ module imd_target_flit
   assign unused_head_fields = ^{head_flit.dest, head_flit.cluster, head_flit.tag,
                                 head_flit.txbar_en};
 
-  assign read_valid_o = head_valid && head_read && (granted_words != '0);
-  assign read_words_o = head_read ? granted_words : '0;
+  // Present granted reads with the bank port registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_o <= 1'b0;
+    end else begin
+      read_valid_o <= head_valid && head_read && (granted_words != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_words_o <= head_read ? granted_words : '0;
+    read_group_q <= group;
+    read_slot_q  <= head_slot;
+  end
+
+  assign group_o = read_group_q;
   assign slot_o = head_slot;
+  assign read_slot_o = read_slot_q;
   assign source_o = head_flit.source;
   assign busy_o = head_valid || update_valid;
-  assign demand_o = (head_valid && (head_plain != '0 || head_ops != '0)) || update_offer;
+  assign demand_o = (head_valid && (head_plain != '0 || head_ops != '0))
+                    || (update_valid && op_valid_o);
 
-  always_comb begin
-    bulk_o        = '0;
-    bulk_o.source = head_flit.source;
-    bulk_o.copy   = head_flit.copy;
-    bulk_o.last   = head_flit.copy_last;
-    bulk_o.epoch  = head_flit.epoch;
-    bulk_o.status = head_status;
+  // Report the retirement once the last words are in the banks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_o <= 1'b0;
+    end else begin
+      written_o <= retire_o;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    written_slot_o <= head_slot;
+    bulk_o         <= '0;
+    bulk_o.source  <= head_flit.source;
+    bulk_o.copy    <= head_flit.copy;
+    bulk_o.last    <= head_flit.copy_last;
+    bulk_o.epoch   <= head_flit.epoch;
+    bulk_o.status  <= head_status;
   end
 
   // Report refused flits once, as they leave
@@ -524,6 +629,13 @@ module imd_target_flit
   end
 
 `ifndef SYNTHESIS
+  logic [FlitWords-1:0] update_held;
+  always_comb begin
+    for (int word = 0; word < FlitWords; word++) begin
+      update_held[word] = update_valid && update_pair == PairW'({head_flit.sector, 2'(word / 2)});
+    end
+  end
+
   grant_only_pending_a :
   assert property (@(posedge clk) disable iff (!rst_n) (plain_grant_i & ~plain_banks_o) == '0);
   op_grant_only_offered_a :

@@ -12,7 +12,7 @@ package imd_target_pkg;
   localparam int unsigned LocalSlots = 3;
   localparam int unsigned LocalDepth = 2;
   localparam int unsigned ScrubDepth = 2;
-  localparam int unsigned AckDepth = 2;
+  localparam int unsigned AckDepth = 4;
   localparam int unsigned PendingOpsW = 3;
 
   // Owner of an atomic-pipeline operation

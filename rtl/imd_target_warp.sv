@@ -11,7 +11,9 @@ module imd_target_warp
     localparam int unsigned Banks = Cfg.banks,
     localparam int unsigned BankW = $clog2(Banks),
     localparam int unsigned RowW = WordOffsetW - BankW,
-    localparam int unsigned CodeW = bank_word_bits(Cfg)
+    localparam int unsigned CodeW = bank_word_bits(Cfg),
+    localparam int unsigned OpSources = 5,
+    localparam int unsigned Holders = OpSources + 3
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -33,14 +35,19 @@ module imd_target_warp
     output logic                              op_valid_o,
     output aop_t                              op_o,
     input  logic                              op_grant_i,
-    // Words the atomic pipeline has read and not yet written
+    // Words of every operation source's offer, and words the atomic pipeline reads now or has
+    // read and not yet written
+    input  astage_t    [OpSources-1:0]        op_hold_i,
+    input  astage_t                           enter_stage_i,
     input  astage_t                           correct_stage_i,
     input  astage_t                           execute_stage_i,
-    // Read return and retirement
+    // Reads in the cycle the banks are read, and retirement
     output logic       [Lanes-1:0]            read_lanes_o,
     output logic       [Lanes-1:0][BankW-1:0] lane_banks_o,
-    output logic       [SlotW-1:0]            slot_o,
+    output logic       [SlotW-1:0]            read_slot_o,
     output logic                              retire_o,
+    output logic                              written_o,
+    output logic       [SlotW-1:0]            written_slot_o,
     output err_event_t                        reject_o,
     output logic                              busy_o
 );
@@ -52,15 +59,21 @@ module imd_target_warp
   logic                                          head_write;
   lanes_t                                        head_active;
   lanes_t                                        pending;
-  lanes_t                                        held;
-  lanes_t                                        eligible;
   lanes_t                                        partial;
   logic       [      Lanes-1:0][WordOffsetW-1:0] head_word;
   logic       [      Lanes-1:0][            3:0] head_byte_en;
   logic       [      Lanes-1:0][           31:0] head_data;
+  logic       [      Lanes-1:0][      CodeW-1:0] head_code;
   logic       [      Lanes-1:0][      LaneW-1:0] leader_lane;
   logic       [      SlotW-1:0]                  head_slot;
   err_event_t                                    range_event;
+
+  // Offer registers: one lane per bank and one merge
+  logic       [      Banks-1:0]                  offer_valid;
+  logic       [      Banks-1:0][      Lanes-1:0] offer_lane;
+  logic       [      Banks-1:0][       RowW-1:0] offer_row;
+  logic       [      Banks-1:0][      CodeW-1:0] offer_code;
+  lanes_t                                        merge_lane;
 
   // Load decode
   lanes_t                                        usable;
@@ -69,21 +82,26 @@ module imd_target_warp
   lanes_t                                        load_pending;
   logic       [      Lanes-1:0][            3:0] merged_byte_en;
   logic       [      Lanes-1:0][           31:0] merged_data;
+  logic       [      Lanes-1:0][      CodeW-1:0] merged_code;
   logic       [WordOffsetW-1:0]                  range_word;
 
   // Per-cycle wave
+  astage_t    [    Holders-1:0]                  holders;
+  lanes_t                                        held;
+  lanes_t                                        op_held;
+  lanes_t                                        plain_eligible;
+  lanes_t                                        merge_eligible;
   logic       [      Banks-1:0][      Lanes-1:0] on_bank;
-  logic       [      Banks-1:0][      Lanes-1:0] first_on_bank;
-  lanes_t                                        leaders;
-  lanes_t                                        plain_lanes;
-  lanes_t                                        merge_leaders;
-  lanes_t                                        merge_onehot;
-  logic       [WordOffsetW-1:0]                  merge_word;
-  logic       [            3:0]                  merge_byte_en;
-  logic       [           31:0]                  merge_data;
+  logic       [      Banks-1:0][      Lanes-1:0] next_on_bank;
+  logic       [      Banks-1:0][       RowW-1:0] next_row;
+  logic       [      Banks-1:0][      CodeW-1:0] next_code;
+  logic       [      Banks-1:0]                  bank_switch;
+  lanes_t                                        merge_next;
+  logic                                          merge_switch;
   lanes_t                                        granted;
   lanes_t                                        pending_next;
   logic       [      Lanes-1:0][       RowW-1:0] head_row;
+  aop_t                                          merge_op;
 
   imd_target_warp_load #(
       .Cfg(Cfg),
@@ -137,42 +155,73 @@ module imd_target_warp
       head_word    <= req_i.word;
       head_byte_en <= merged_byte_en;
       head_data    <= merged_data;
+      head_code    <= merged_code;
       leader_lane  <= load_leader;
       head_slot    <= slot_index_i;
+    end
+  end
+
+  // Encode the merged words as the warp is loaded
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_encode
+    if (Cfg.ecc) begin : g_ecc
+      logic [EccWordW-1:0] code;
+      imd_secded_enc u_encode (
+          .data_i(merged_data[lane]),
+          .code_o(code)
+      );
+      assign merged_code[lane] = CodeW'(code);
+    end else begin : g_plain
+      assign merged_code[lane] = CodeW'(merged_data[lane]);
     end
   end
 
   assign reject_o = range_event;
 
   // The hold does not depend on the kind of operation
-  logic unused_stage_fp;
-  assign unused_stage_fp = correct_stage_i.fp ^ execute_stage_i.fp;
+  assign holders = {execute_stage_i, correct_stage_i, enter_stage_i, op_hold_i};
 
-  // Hold lanes whose word an operation ahead has read and not yet written
+  logic unused_stage_fp;
+  always_comb begin
+    unused_stage_fp = 1'b0;
+    for (int index = 0; index < Holders; index++) begin
+      unused_stage_fp = unused_stage_fp ^ holders[index].fp;
+    end
+  end
+
+  // Hold plain lanes whose word an operation offered or in the pipeline will write, from
+  // registers only. Merges are operations themselves and wait only for the pipeline.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [PairW-1:0] pair;
       logic             half;
       pair = PairW'(head_word[lane] >> 1);
       half = head_word[lane][0];
-      held[lane] = (correct_stage_i.valid && correct_stage_i.pair == pair
-                    && correct_stage_i.words[half])
-                   || (execute_stage_i.valid && execute_stage_i.pair == pair
-                       && execute_stage_i.words[half]);
+      held[lane] = 1'b0;
+      op_held[lane] = 1'b0;
+      for (int index = 0; index < Holders; index++) begin
+        if (holders[index].valid && holders[index].words[half] && holders[index].pair == pair) begin
+          held[lane] = 1'b1;
+          if (index >= OpSources) begin
+            op_held[lane] = 1'b1;
+          end
+        end
+      end
     end
   end
 
-  assign eligible = pending & ~held;
+  // A partial-word leader goes to the atomic pipeline as a merge
+  assign plain_eligible = pending & ~held & ~(head_write ? partial : '0);
+  assign merge_eligible = pending & ~op_held & (head_write ? partial : '0);
 
-  // A partial-word leader goes to the atomic pipeline and leaves its bank idle here
-  assign plain_lanes = head_write ? ~partial : '1;
-
-  // Pick the lowest eligible lane on every bank
+  // Pick each bank's next lane beside the one it offers now
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       head_row[lane] = RowW'(head_word[lane] >> BankW);
-      for (int bank = 0; bank < Banks; bank++) begin
-        on_bank[bank][lane] = eligible[lane] && int'(head_word[lane][BankW-1:0]) == bank;
+    end
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        on_bank[bank][lane] = plain_eligible[lane] && int'(head_word[lane][BankW-1:0]) == bank
+                              && !offer_lane[bank][lane];
       end
     end
   end
@@ -184,62 +233,53 @@ module imd_target_warp
         .clk(clk),
         .rst_n(rst_n),
         .eligible_i(on_bank[bank]),
-        .plain_lanes_i(plain_lanes),
         .rows_i(head_row),
-        .data_i(head_data),
-        .first_o(first_on_bank[bank]),
-        .plain_o(plain_banks_o[bank]),
-        .row_o(rows_o[bank]),
-        .code_o(write_code_o[bank])
+        .codes_i(head_code),
+        .first_o(next_on_bank[bank]),
+        .row_o(next_row[bank]),
+        .code_o(next_code[bank])
     );
+
+    // Move on once the lane is granted, or when the offered lane is held or there is none
+    assign bank_switch[bank] = plain_grant_i[bank] || !offer_valid[bank]
+                               || (offer_lane[bank] & held) != '0;
   end
 
+  // Pick the next merge the same way
+  assign merge_next = lowest_lane(merge_eligible & ~merge_lane);
+  assign merge_switch = op_grant_i || !op_valid_o || (merge_lane & op_held) != '0;
+
   always_comb begin
-    leaders = '0;
-    for (int bank = 0; bank < Banks; bank++) begin
-      leaders = leaders | first_on_bank[bank];
-    end
-  end
-
-  assign merge_leaders = leaders & partial & {Lanes{head_write}};
-
-  assign plain_write_o = head_write;
-
-  // Offer the lowest partial leader as a merge
-  always_comb begin
-    merge_onehot  = lowest_lane(merge_leaders);
-    merge_word    = '0;
-    merge_byte_en = '0;
-    merge_data    = '0;
+    logic [WordOffsetW-1:0] word;
+    logic [            3:0] byte_en;
+    logic [           31:0] data;
+    word    = '0;
+    byte_en = '0;
+    data    = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      merge_word    = merge_word | (merge_onehot[lane] ? head_word[lane] : '0);
-      merge_byte_en = merge_byte_en | (merge_onehot[lane] ? head_byte_en[lane] : '0);
-      merge_data    = merge_data | (merge_onehot[lane] ? head_data[lane] : '0);
+      word    = word | (merge_next[lane] ? head_word[lane] : '0);
+      byte_en = byte_en | (merge_next[lane] ? head_byte_en[lane] : '0);
+      data    = data | (merge_next[lane] ? head_data[lane] : '0);
     end
+    merge_op         = '0;
+    merge_op.kind    = AopMerge;
+    merge_op.amo     = AmoAdd;
+    merge_op.pair    = PairW'(word >> 1);
+    merge_op.words   = word[0] ? 2'b10 : 2'b01;
+    merge_op.operand = {32'h0, data};
+    merge_op.byte_en = byte_en;
+    merge_op.source  = SrcLocal;
+    merge_op.sm      = node_id_i;
+    merge_op.slot    = head_slot;
+    merge_op.lane    = lane_index(merge_next);
   end
-
-  always_comb begin
-    op_o         = '0;
-    op_o.kind    = AopMerge;
-    op_o.amo     = AmoAdd;
-    op_o.pair    = PairW'(merge_word >> 1);
-    op_o.words   = merge_word[0] ? 2'b10 : 2'b01;
-    op_o.operand = {32'h0, merge_data};
-    op_o.byte_en = merge_byte_en;
-    op_o.source  = SrcLocal;
-    op_o.sm      = node_id_i;
-    op_o.slot    = head_slot;
-    op_o.lane    = lane_index(merge_onehot);
-  end
-
-  assign op_valid_o = head_valid && (merge_leaders != '0);
 
   // Clear granted lanes; displaced lanes stay pending for the next wave
   always_comb begin
-    granted = op_grant_i ? merge_onehot : '0;
+    granted = op_grant_i ? merge_lane : '0;
     for (int bank = 0; bank < Banks; bank++) begin
       if (plain_grant_i[bank]) begin
-        granted = granted | (first_on_bank[bank] & plain_lanes);
+        granted = granted | offer_lane[bank];
       end
     end
   end
@@ -247,15 +287,80 @@ module imd_target_warp
   assign pending_next = pending & ~granted;
   assign retire_o = head_valid && pending_next == '0;
 
-  // Every lane that shares a granted leader's word takes its data
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      read_lanes_o[lane] = !head_write && head_active[lane] && granted[leader_lane[lane]];
-      lane_banks_o[lane] = head_word[lane][BankW-1:0];
+  // A warp moving up is offered from the cycle after, once its lanes are in the head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid <= '0;
+      offer_lane  <= '0;
+      op_valid_o  <= 1'b0;
+      merge_lane  <= '0;
+    end else if (load_i || !head_valid || retire_o) begin
+      offer_valid <= '0;
+      offer_lane  <= '0;
+      op_valid_o  <= 1'b0;
+      merge_lane  <= '0;
+    end else begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (bank_switch[bank]) begin
+          offer_valid[bank] <= next_on_bank[bank] != '0;
+          offer_lane[bank]  <= next_on_bank[bank];
+        end
+      end
+      if (merge_switch) begin
+        op_valid_o <= merge_next != '0;
+        merge_lane <= merge_next;
+      end
     end
   end
 
-  assign slot_o = head_slot;
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (bank_switch[bank]) begin
+        offer_row[bank]  <= next_row[bank];
+        offer_code[bank] <= next_code[bank];
+      end
+    end
+    if (merge_switch) begin
+      op_o <= merge_op;
+    end
+  end
+
+  assign plain_banks_o = offer_valid;
+  assign rows_o = offer_row;
+  assign write_code_o = offer_code;
+  assign plain_write_o = head_write;
+
+  // Every lane that shares a granted leader's word takes its data, presented with the bank ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_lanes_o <= '0;
+    end else begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        read_lanes_o[lane] <= !head_write && head_active[lane] && granted[leader_lane[lane]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_banks_o[lane] <= head_word[lane][BankW-1:0];
+    end
+    read_slot_o <= head_slot;
+  end
+
+  // Report the retirement once the last words are in the banks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_o <= 1'b0;
+    end else begin
+      written_o <= retire_o;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    written_slot_o <= head_slot;
+  end
+
   assign busy_o = head_valid;
 
 `ifndef SYNTHESIS
@@ -279,14 +384,15 @@ module imd_target_warp
   assert property (@(posedge clk) disable iff (!rst_n) op_grant_i |-> op_valid_o);
   pending_only_when_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n) !head_valid |-> pending == '0);
-  one_leader_per_bank_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      leaders
-  ) == $countones(
-      plain_banks_o
-  ) + $countones(
-      merge_leaders
-  ));
+  offers_pending_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((granted & ~pending) == '0) && ((merge_lane & ~pending) == '0));
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_checks
+    offer_on_bank_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     offer_valid[bank] |-> $onehot(offer_lane[bank])
+                                           && (offer_lane[bank] & partial & {Lanes{head_write}}) == '0);
+  end
 `endif
 
 endmodule

@@ -40,6 +40,7 @@ UNIT_TOP_target_warp := imd_target_warp
 UNIT_TOP_target_lrsp := imd_target_lrsp
 UNIT_TOP_target_arb := imd_target_arb
 UNIT_TOP_target_banks := imd_target_banks
+UNIT_TOP_target_core := imd_target_core
 UNIT_TOP_target_merge := imd_target_merge
 UNIT_TOP_atomic := imd_atomic
 
@@ -98,6 +99,7 @@ UNIT_UTILIZATION_target_flit_own := 7
 UNIT_UTILIZATION_target_rsp_ordered := 30
 UNIT_UTILIZATION_target_rsp_own := 30
 UNIT_UTILIZATION_target_arb := 10
+UNIT_UTILIZATION_target_core := 10
 UNIT_UTILIZATION_target_merge := 4
 UNIT_UTILIZATION_atomic := 25
 

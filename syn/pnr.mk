@@ -5,7 +5,8 @@ PNR_UNITS ?= cbar scope ctrl bulk txbar mcast req_router rsp_router $(PNR_TARGET
 
 # The target is laid out as its kept submodules, the transaction barriers among them
 PNR_TARGET_PARTS := target_banks target_ingress target_flit_ordered target_flit_bulk \
-  target_flit_own target_rsp_ordered target_rsp_own target_bulk target_arb target_merge atomic
+  target_flit_own target_rsp_ordered target_rsp_own target_bulk target_arb target_core \
+  target_merge atomic
 
 # Units past about 60,000 cells, which need more memory than one build machine has. They fail
 # make pnr until they are split into parts that are laid out alone.

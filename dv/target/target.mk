@@ -7,7 +7,7 @@ TARGET_RTL := rtl/imd_pkg.sv rtl/imd_fp_pkg.sv rtl/imd_target_pkg.sv rtl/imd_fif
   rtl/imd_target_flit.sv rtl/imd_target_warp_load.sv rtl/imd_target_warp_bank.sv \
   rtl/imd_target_warp.sv rtl/imd_slot_ring.sv rtl/imd_target_rsp.sv \
   rtl/imd_target_lrsp.sv rtl/imd_txbar.sv \
-  rtl/imd_target_bulk.sv rtl/imd_target_arb.sv rtl/imd_target_banks.sv \
+  rtl/imd_target_bulk.sv rtl/imd_target_arb.sv rtl/imd_target_core.sv rtl/imd_target_banks.sv \
   rtl/imd_target_ingress.sv rtl/imd_target_merge.sv rtl/imd_target.sv
 TARGET_TB := dv/target/imd_target_ref_pkg.sv dv/target/imd_target_tb.sv dv/formal/imd_slot_ring_check.sv dv/formal/imd_txbar_check.sv dv/formal/imd_target_bind.sv
 TARGET_DEPS := $(TARGET_RTL) $(TARGET_TB) dv/target/imd_target_tests.svh dv/target/imd_target_fp.c
