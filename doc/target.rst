@@ -50,9 +50,17 @@ The target is split into these modules.
    * - ``imd_target_rsp``
      - Response slots of the ordered queue and of own-rank flits
    * - ``imd_target_lrsp``
-     - Response slots of the local port and the local write completions
+     - Responses of the local port, as one ``imd_target_lrsp_slots`` and
+       four ``imd_target_lrsp_lanes``
+   * - ``imd_target_lrsp_slots``
+     - Response slots of the local port, lane status and the local write
+       completions
+   * - ``imd_target_lrsp_lanes``
+     - Local response data of eight lanes and their crossbar from the banks
    * - ``imd_slot_ring``
      - In-order slot bookkeeping shared by both response modules
+   * - ``imd_target_merge``
+     - Response output queue and its grants to the three response sources
    * - ``imd_txbar``
      - Barrier waits: the wait head, the table of 64 waiters and the
        completion beats
@@ -447,9 +455,61 @@ Responses
 Every ordered flit and every own-rank flit gets one response flit:
 ``RspData`` for loads, atomics and ``ReqTxbarWait``, ``RspAck`` for the
 others. The ordered and own-rank slots each keep their responses in
-arrival order. The response output takes the ordered slots, the own-rank
-slots and the bulk acknowledgments in turn, and a flit it offers stays
-unchanged until ``rsp_ready_i`` takes it.
+arrival order. The response output (``imd_target_merge``) takes flits from
+the ordered slots, the own-rank slots and the bulk acknowledgments into a
+queue of four, and ``rsp_flit_o`` comes from that queue's registers. A
+flit it offers stays unchanged until ``rsp_ready_i`` takes it.
+
+Response space
+--------------
+
+Each head reserves response space from a pool of its own, so two heads
+never take one slot and no head waits on another's pool.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 15 25
+
+   * - Pool
+     - Reserved by
+     - Entries
+     - Module
+   * - Ordered slots
+     - Ordered flit head, as a flit moves up
+     - ``RspSlots`` (6)
+     - ``imd_target_rsp``
+   * - Own-rank slots
+     - Own-rank flit head, as a flit moves up
+     - ``RspSlots`` (6)
+     - ``imd_target_rsp``
+   * - Bulk acknowledgments
+     - Bulk head, as the last flit of a copy moves up
+     - ``AckDepth`` (2)
+     - ``imd_target_bulk``
+   * - Local slots
+     - Warp head, as a warp is loaded
+     - ``LocalSlots`` (5)
+     - ``imd_target_lrsp``
+
+A pool offers room and the index of its next slot from registers. The
+count of used entries is a register that rises at the edge that ends the
+cycle of a reservation, together with the room flag, so a head that
+reserves in every cycle sees the last entry go in the cycle it is taken.
+An entry whose response leaves counts as free from the next cycle, because
+the response output's ready must not reach a head in the same cycle. A
+slot is therefore held from its reservation to the cycle after its
+response leaves. A local read warp that is granted at once holds its slot
+for five cycles, so five local slots keep one warp per cycle. A remote
+atomic holds its slot for six cycles through the atomic pipeline, and six
+ordered slots keep back-to-back atomics at one per cycle.
+
+The response output grants every source while its queue has room for a
+flit from each of them, and otherwise one source at a time in turn. Its
+grants are registers as well, so a response leaves the slots in the cycle
+in which it is complete and appears on ``rsp_flit_o`` in the next. Every
+response module drives its outputs from flops. Beside the slots it keeps
+an output register loaded from the next state of the slot that drains
+next, so the register always equals that slot and costs no cycle.
 
 The bulk queue retires its flits in arrival order. A bulk flit retires
 when its plain words are written and its merges and barrier update have
@@ -461,12 +521,37 @@ written all its words, merges included, and its bytes are counted in its
 barrier. The target keeps the first failing status of every source and
 copy, sends it in the acknowledgment and clears it.
 
+Local responses
+---------------
+
 The local port answers every warp once, in order, with per-lane data,
 ``poison`` and ``range_err``. A lane past ``SMEM_KIB`` is not accessed and
-is reported once per warp with ``ErrRange``. ``local_write_done_o``
-pulses once per local-port write, in acceptance order, in the cycle after
-its last word or merge is written. It does not wait for the response
-port, so the scope unit can count local writes as performed.
+is reported once per warp with ``ErrRange``. The read lanes of a wave are
+given in the cycle in which the banks are read. The decoded bank data of
+the next cycle is registered, and in the cycle after that the crossbar
+gives each lane the word of its bank and writes it into the lane's slot.
+The response is driven from the output registers of the slots, so a warp
+whose last wave is read in cycle ``T`` can leave in cycle ``T + 3``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``imd_target_lrsp_slots``
+     - Slot ring, write flags, lane status and poison, the two-cycle delay
+       of the read lanes and the register of the decoded bank data
+   * - ``imd_target_lrsp_lanes``
+     - One per group of eight lanes: the crossbar from every bank to its
+       lanes, their data in every slot and a copy of the drain pointer
+
+``local_write_done_o`` pulses once per local-port write, in acceptance
+order, in the cycle after its last word or merge is written. Because the
+pulses keep acceptance order, a write accepted right behind a read warp
+pulses no earlier than four cycles after the last wave of that read. The
+pulse does not wait for the response port, so the scope unit can count
+local writes as performed.
 
 ``idle_o`` is high when the sweep has ended, every queue is empty and no
 accepted request is in flight or waiting for its response.
@@ -669,7 +754,7 @@ remote flit, with local warps reading every bank in every cycle.
    * - Remote share 2/16, lowest window
      - 12.5 %
      - 12.7 %
-     - 12.8 %
+     - 12.9 %
    * - Remote share 4/16, lowest window
      - 25.0 %
      - 25.0 %
@@ -680,12 +765,12 @@ remote flit, with local warps reading every bank in every cycle.
      - 50.0 %
    * - 32 dependent integer adds on one word, first request to last response
      - one add per cycle
-     - 48 cycles
-     - 48 cycles
+     - 42 cycles
+     - 42 cycles
    * - 16 dependent FP32 adds on one word, first request to last response
      - at most two cycles of wait per add
-     - 55 cycles
-     - 55 cycles
+     - 56 cycles
+     - 56 cycles
    * - Wait of an integer operation right behind a floating-point one on
        its word
      - at most two cycles
@@ -693,18 +778,18 @@ remote flit, with local warps reading every bank in every cycle.
      - 2 cycles
    * - Local read warp, one lane per bank, request to response
      - one wave
-     - 5 cycles
-     - 6 cycles (two waves)
+     - 6 cycles
+     - 7 cycles (two waves)
    * - Local read warp, 32 lanes on one bank, request to response
      - 32 waves
-     - 36 cycles
-     - 36 cycles
+     - 37 cycles
+     - 37 cycles
    * - 64 bulk flits counted into a barrier on the banks of each
        packet's first flit, first flit to acknowledgment, against the
-       same flits uncounted (68 cycles)
+       same flits uncounted (69 cycles)
      - 90 %
-     - 72 cycles (94.4 %)
-     - 86 cycles (79.1 %)
+     - 73 cycles (94.5 %)
+     - 87 cycles (79.3 %)
 
 Synthesis
 =========
@@ -725,10 +810,12 @@ bank.
    * - Kept module
      - Instances at 32 banks
    * - ``imd_target_ingress``, ``imd_target_arb``, ``imd_target_banks``,
-       ``imd_target_lrsp``, ``imd_target_merge``, ``imd_atomic``,
-       ``imd_txbar``, ``imd_target_bulk``, ``imd_target_warp``,
-       ``imd_target_warp_load``
+       ``imd_target_lrsp``, ``imd_target_lrsp_slots``,
+       ``imd_target_merge``, ``imd_atomic``, ``imd_txbar``,
+       ``imd_target_bulk``, ``imd_target_warp``, ``imd_target_warp_load``
      - One each
+   * - ``imd_target_lrsp_lanes``
+     - Four (eight lanes each)
    * - ``imd_target_rsp``
      - Two (ordered queue and own-rank flits)
    * - ``imd_target_flit``
@@ -960,12 +1047,13 @@ maps the part again. The arbiter misses the period on its own, from the
 atomic pipeline's stage inputs through the choice of the operation to
 its deficit counters.
 
-Two parts are still past 60,000 cells, so ``make pnr`` fails on them
-(``PNR_TOO_LARGE`` in ``syn/pnr.mk``). The warp head holds 14,608 cells
-of its own, its load decode 37,314 and each of its 32 bank picks 1,557.
-The local response slots are one module, and most of their cells are the
-crossbar that gives each of the 32 lanes a word from any of the 32
-banks. The logic in ``imd_target`` itself (bank port multiplexers, scrub
+The warp head is still past 60,000 cells, so ``make pnr`` fails on it
+(``PNR_TOO_LARGE`` in ``syn/pnr.mk``). It holds 14,608 cells of its own,
+its load decode 37,314 and each of its 32 bank picks 1,557. The local
+responses are laid out as two parts, ``target_lrsp_slots`` and
+``target_lrsp_lanes``. The four lane groups share one layout, because the
+group changes no logic, and together they hold the crossbar that gives
+each of the 32 lanes a word from any of the 32 banks. The logic in ``imd_target`` itself (bank port multiplexers, scrub
 queue and error report, 10,788 cells in ``make pnr-synth-target``)
 belongs to no part and is not laid out.
 

@@ -38,6 +38,8 @@ rtl/imd_target_warp_load.sv
 rtl/imd_target_warp_bank.sv
 rtl/imd_target_warp.sv
 rtl/imd_slot_ring.sv
+rtl/imd_target_lrsp_slots.sv
+rtl/imd_target_lrsp_lanes.sv
 rtl/imd_target_lrsp.sv
 rtl/imd_target_rsp.sv
 rtl/imd_txbar.sv

@@ -166,9 +166,10 @@ module imd_target
 
   // Response slots and acknowledgments
   logic         [          RspSources-1:0]                             source_rsp_valid;
-  logic         [          RspSources-1:0]                             source_rsp_pop;
+  logic         [          RspSources-1:0]                             source_rsp_ready;
   rsp_flit_t    [          RspSources-1:0]                             source_rsp_flit;
   logic         [          RspSources-1:0]                             source_empty;
+  logic                                                                merge_empty;
 
   // Scrubs
   logic                                                                scrub_push;
@@ -347,7 +348,7 @@ module imd_target
           .retire_ops_i(flit_pending_ops[source]),
           .op_done_i(flit_op_done[source]),
           .rsp_valid_o(source_rsp_valid[source]),
-          .rsp_pop_i(source_rsp_pop[source]),
+          .rsp_ready_i(source_rsp_ready[source]),
           .rsp_flit_o(source_rsp_flit[source]),
           .empty_o(source_empty[source])
       );
@@ -377,7 +378,7 @@ module imd_target
           .done_valid_i(done_valid),
           .done_i(done),
           .rsp_valid_o(source_rsp_valid[source]),
-          .rsp_pop_i(source_rsp_pop[source]),
+          .rsp_ready_i(source_rsp_ready[source]),
           .rsp_flit_o(source_rsp_flit[source]),
           .empty_o(source_empty[source])
       );
@@ -721,11 +722,12 @@ module imd_target
       .clk           (clk),
       .rst_n         (rst_n),
       .source_valid_i(source_rsp_valid),
-      .source_pop_o  (source_rsp_pop),
+      .source_ready_o(source_rsp_ready),
       .source_flit_i (source_rsp_flit),
       .rsp_valid_o   (rsp_valid_o),
       .rsp_ready_i   (rsp_ready_i),
-      .rsp_flit_o    (rsp_flit_o)
+      .rsp_flit_o    (rsp_flit_o),
+      .empty_o       (merge_empty)
   );
 
   // The bulk head has no response slot, only the bulk head retires copies, and a second faulty
@@ -741,7 +743,7 @@ module imd_target
 
   assign idle_o = init_done && ingress_empty
                   && flit_busy == '0 && !warp_busy && source_empty == '1 && lrsp_empty
-                  && atomic_idle && scrub_count == '0 && txbar_idle;
+                  && merge_empty && atomic_idle && scrub_count == '0 && txbar_idle;
 
 `ifndef SYNTHESIS
   no_port_before_sweep_a :

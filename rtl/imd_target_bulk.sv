@@ -20,7 +20,7 @@ module imd_target_bulk
     input  logic                           op_done_i,
     // Acknowledgments out
     output logic                           rsp_valid_o,
-    input  logic                           rsp_pop_i,
+    input  logic                           rsp_ready_i,
     output rsp_flit_t                      rsp_flit_o,
     output logic                           empty_o
 );
@@ -40,6 +40,8 @@ module imd_target_bulk
   status_e                                 held_status;
   status_e                                 ack_status;
   logic    [  CountW-1:0]                  used;
+  logic    [  CountW-1:0]                  used_next;
+  logic                                    room;
   logic                                    push;
   ack_t                                    push_entry;
   logic                                    pop;
@@ -50,18 +52,25 @@ module imd_target_bulk
   logic    [AckDepth-1:0][PendingOpsW-1:0] ack_wait;
   logic    [  IndexW-1:0]                  push_index;
   logic    [  IndexW-1:0]                  pop_index;
+  ack_t    [AckDepth-1:0]                  entry_next;
+  logic    [AckDepth-1:0]                  held_next;
+  logic    [AckDepth-1:0][PendingOpsW-1:0] wait_next;
+  logic    [  IndexW-1:0]                  push_next;
+  logic    [  IndexW-1:0]                  pop_next;
   ack_t                                    ack;
   logic                                    ack_valid;
 
   assign held_status = copy_status[retire_info_i.source][retire_info_i.copy];
   assign ack_status = (held_status != StOk) ? held_status : retire_info_i.status;
-  assign ready_o = (used != CountW'(AckDepth));
+  assign used_next = used + CountW'(reserve_i) - CountW'(pop);
+  assign ready_o = room;
 
   // Keep the first error and clear it with the acknowledgment
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_status <= '0;
       used        <= '0;
+      room        <= 1'b1;
     end else begin
       if (retire_i) begin
         if (retire_info_i.last) begin
@@ -70,7 +79,8 @@ module imd_target_bulk
           copy_status[retire_info_i.source][retire_info_i.copy] <= retire_info_i.status;
         end
       end
-      used <= used + CountW'(reserve_i) - CountW'(rsp_pop_i);
+      used <= used_next;
+      room <= (used_next != CountW'(AckDepth));
     end
   end
 
@@ -88,59 +98,80 @@ module imd_target_bulk
     return (int'(index) == AckDepth - 1) ? '0 : index + 1'b1;
   endfunction
 
-  assign pop = rsp_pop_i;
+  assign pop = rsp_valid_o && rsp_ready_i;
+
+  // Count down the write-backs each acknowledgment still waits for
+  always_comb begin
+    held_next  = ack_held;
+    entry_next = ack_entry;
+    wait_next  = ack_wait;
+    push_next  = push_index;
+    pop_next   = pop_index;
+    for (int entry = 0; entry < AckDepth; entry++) begin
+      if (op_done_i && ack_wait[entry] != '0) begin
+        wait_next[entry] = ack_wait[entry] - 1'b1;
+      end
+    end
+    if (push) begin
+      held_next[push_index]  = 1'b1;
+      entry_next[push_index] = push_entry;
+      wait_next[push_index]  = retire_ops_i;
+      push_next              = next_index(push_index);
+    end
+    if (pop) begin
+      held_next[pop_index] = 1'b0;
+      pop_next             = next_index(pop_index);
+    end
+  end
+
+  // Register the next acknowledgment to leave, so the response comes from flops
+  assign ack = entry_next[pop_next];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_held   <= '0;
       push_index <= '0;
       pop_index  <= '0;
+      ack_valid  <= 1'b0;
     end else begin
-      if (push) begin
-        ack_held[push_index] <= 1'b1;
-        push_index           <= next_index(push_index);
-      end
-      if (pop) begin
-        ack_held[pop_index] <= 1'b0;
-        pop_index           <= next_index(pop_index);
-      end
+      ack_held   <= held_next;
+      push_index <= push_next;
+      pop_index  <= pop_next;
+      ack_valid  <= held_next[pop_next] && wait_next[pop_next] == '0;
     end
   end
 
-  // Count down the write-backs each acknowledgment still waits for
+  // Entries need no reset; a push sets them
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < AckDepth; entry++) begin
-      if (push && int'(push_index) == entry) begin
-        ack_entry[entry] <= push_entry;
-        ack_wait[entry]  <= retire_ops_i;
-      end else if (op_done_i && ack_wait[entry] != '0) begin
-        ack_wait[entry] <= ack_wait[entry] - 1'b1;
-      end
-    end
+    ack_entry         <= entry_next;
+    ack_wait          <= wait_next;
+    rsp_flit_o        <= '0;
+    rsp_flit_o.dest   <= ack.dest;
+    rsp_flit_o.source <= node_id_i;
+    rsp_flit_o.kind   <= RspBulkAck;
+    rsp_flit_o.status <= ack.status;
+    rsp_flit_o.copy   <= ack.copy;
+    rsp_flit_o.epoch  <= ack.epoch;
   end
 
-  assign ack = ack_entry[pop_index];
-  assign ack_valid = ack_held[pop_index] && ack_wait[pop_index] == '0;
   assign rsp_valid_o = ack_valid;
   assign empty_o = (used == '0);
-
-  always_comb begin
-    rsp_flit_o        = '0;
-    rsp_flit_o.dest   = ack.dest;
-    rsp_flit_o.source = node_id_i;
-    rsp_flit_o.kind   = RspBulkAck;
-    rsp_flit_o.status = ack.status;
-    rsp_flit_o.copy   = ack.copy;
-    rsp_flit_o.epoch  = ack.epoch;
-  end
 
 `ifndef SYNTHESIS
   reserve_with_space_a :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_i |-> ready_o);
   push_reserved_a :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !ack_held[push_index]);
-  pop_only_ready_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> ack_valid);
+  valid_matches_state_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ack_valid == (ack_held[pop_index] && ack_wait[pop_index] == '0));
+  room_matches_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) room == (used != CountW'(AckDepth)));
+  response_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
+      rsp_flit_o
+  ));
   acks_within_reservations_a :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(ack_held) <= int'(used));
 `endif

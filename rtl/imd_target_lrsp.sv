@@ -43,136 +43,81 @@ module imd_target_lrsp
 );
 
   localparam int unsigned Slots = LocalSlots;
+  localparam int unsigned GroupLanes = 8;
+  localparam int unsigned Groups = Lanes / GroupLanes;
 
-  // Slot state
-  logic [Slots-1:0]                       busy;
-  logic [Slots-1:0][Lanes-1:0]            waiting;
-  logic [Slots-1:0][Lanes-1:0]            clear;
-  logic [Slots-1:0]                       write;
-  logic [Slots-1:0][Lanes-1:0]            range_err;
-  logic [Slots-1:0][Lanes-1:0]            poison;
-  logic [Slots-1:0][Lanes-1:0][     31:0] data;
-  logic [Slots-1:0][Lanes-1:0][LaneW-1:0] leader;
-  logic [SlotW-1:0]                       alloc_ptr;
-  logic [SlotW-1:0]                       drain_ptr;
-  logic                                   report;
-  logic [SlotW-1:0]                       report_slot;
-  logic                                   pop;
+  logic [Banks-1:0][31:0] read_data;
+  logic [Lanes-1:0]       range_err;
+  logic [Lanes-1:0]       poison;
+  logic [Lanes-1:0][31:0] data;
 
-  // Read return registered for one cycle
-  logic                                   capture_valid;
-  logic [Lanes-1:0]                       capture_lanes;
-  logic [Lanes-1:0][BankW-1:0]            capture_banks;
-  logic [SlotW-1:0]                       capture_slot;
-  logic                                   done_here;
-
-  assign alloc_slot_o = alloc_ptr;
-  assign done_here = done_valid_i && done_i.source == SrcLocal && done_i.kind == AopMerge;
-  assign pop = rsp_valid_o && rsp_ready_i;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      capture_valid <= 1'b0;
-    end else begin
-      capture_valid <= (read_lanes_i != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_lanes_i != '0) begin
-      capture_lanes <= read_lanes_i;
-      capture_banks <= lane_banks_i;
-      capture_slot  <= read_slot_i;
-    end
-  end
-
-  // Clear returned lanes and completed merges
-  always_comb begin
-    clear = '0;
-    for (int slot = 0; slot < Slots; slot++) begin
-      if (capture_valid && capture_slot == SlotW'(slot)) begin
-        clear[slot] = capture_lanes;
-      end
-      if (done_here && done_i.slot == SlotW'(slot)) begin
-        clear[slot][done_i.lane] = 1'b1;
-      end
-    end
-  end
-
-  imd_slot_ring #(
-      .Slots(Slots),
-      .Words(Lanes)
-  ) u_ring (
+  // Slot ring, lane status and the register of the decoded bank data
+  imd_target_lrsp_slots #(
+      .Cfg(Cfg),
+      .adone_t(adone_t),
+      .Slots(Slots)
+  ) u_slots (
       .clk(clk),
       .rst_n(rst_n),
       .ready_o(ready_o),
-      .alloc_slot_o(alloc_ptr),
+      .alloc_slot_o(alloc_slot_o),
       .alloc_i(alloc_i),
+      .alloc_write_i(alloc_write_i),
+      .alloc_range_i(alloc_range_i),
       .alloc_wait_i(alloc_wait_i),
+      .alloc_leader_i(alloc_leader_i),
       .retire_i(retire_i),
       .retire_slot_i(retire_slot_i),
-      .clear_i(clear),
-      .busy_o(busy),
-      .waiting_o(waiting),
-      .report_o(report),
-      .report_slot_o(report_slot),
-      .drain_valid_o(rsp_valid_o),
-      .drain_slot_o(drain_ptr),
-      .pop_i(pop),
+      .read_lanes_i(read_lanes_i),
+      .lane_banks_i(lane_banks_i),
+      .read_slot_i(read_slot_i),
+      .bank_data_i(bank_data_i),
+      .bank_poison_i(bank_poison_i),
+      .read_data_o(read_data),
+      .done_valid_i(done_valid_i),
+      .done_i(done_i),
+      .rsp_valid_o(rsp_valid_o),
+      .rsp_ready_i(rsp_ready_i),
+      .range_err_o(range_err),
+      .poison_o(poison),
+      .write_done_o(write_done_o),
       .empty_o(empty_o)
   );
 
-  assign write_done_o = report && write[report_slot];
-
-  // Data and poison need no reset; allocation clears them
-  // Each slot decodes its own enables, so that every write has a constant slot index. A write
-  // at the capture slot inside the lane loop made a multiplexer over every slot per lane.
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < Slots; slot++) begin
-      if (alloc_i && alloc_ptr == SlotW'(slot)) begin
-        write[slot]     <= alloc_write_i;
-        range_err[slot] <= alloc_range_i;
-        poison[slot]    <= '0;
-        data[slot]      <= '0;
-        leader[slot]    <= alloc_leader_i;
-      end
-      if (capture_valid && capture_slot == SlotW'(slot)) begin
-        for (int lane = 0; lane < Lanes; lane++) begin
-          if (capture_lanes[lane]) begin
-            data[slot][lane]   <= bank_data_i[capture_banks[lane]];
-            poison[slot][lane] <= bank_poison_i[capture_banks[lane]];
-          end
-        end
-      end
-      // A merge stands for every lane of its word
-      if (done_here && done_i.slot == SlotW'(slot)) begin
-        for (int lane = 0; lane < Lanes; lane++) begin
-          if (leader[slot][lane] == done_i.lane) begin
-            poison[slot][lane] <= done_i.poison;
-          end
-        end
-      end
-    end
+  // Crossbar from every bank to the lanes, one group of lanes at a time
+  for (genvar group = 0; group < Groups; group++) begin : g_group
+    imd_target_lrsp_lanes #(
+        .Cfg(Cfg),
+        .Slots(Slots),
+        .GroupLanes(GroupLanes)
+    ) u_lanes (
+        .clk(clk),
+        .rst_n(rst_n),
+        .alloc_i(alloc_i),
+        .alloc_slot_i(alloc_slot_o),
+        .read_lanes_i(read_lanes_i[group*GroupLanes+:GroupLanes]),
+        .lane_banks_i(lane_banks_i[group*GroupLanes+:GroupLanes]),
+        .read_slot_i(read_slot_i),
+        .read_data_i(read_data),
+        .rsp_valid_i(rsp_valid_o),
+        .rsp_ready_i(rsp_ready_i),
+        .data_o(data[group*GroupLanes+:GroupLanes])
+    );
   end
-
-  // A merge completion carries no data
-  logic unused_done_fields;
-  assign unused_done_fields = ^{done_i.wide, done_i.words, done_i.old, done_i.pair, done_i.flip,
-                                 done_i.warp};
 
   always_comb begin
     rsp_o           = '0;
-    rsp_o.range_err = range_err[drain_ptr];
-    rsp_o.poison    = poison[drain_ptr];
-    rsp_o.data      = data[drain_ptr];
+    rsp_o.range_err = range_err;
+    rsp_o.poison    = poison;
+    rsp_o.data      = data;
   end
 
 `ifndef SYNTHESIS
-  capture_busy_slot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) capture_valid |-> busy[capture_slot]);
-  done_busy_slot_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   done_here |-> busy[done_i.slot] && waiting[done_i.slot][done_i.lane]);
+  for (genvar group = 0; group < Groups; group++) begin : g_group_checks
+    drain_in_step_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     g_group[group].u_lanes.drain_slot == u_slots.drain_ptr);
+  end
   response_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(

@@ -2,55 +2,118 @@
 
 (* keep_hierarchy *)
 module imd_target_merge #(
-    parameter type         rsp_flit_t = imd_pkg::rsp_flit_t,
-    parameter int unsigned Sources    = 3
+    parameter type rsp_flit_t = imd_pkg::rsp_flit_t,
+    parameter int unsigned Sources = 3,
+    localparam int unsigned Depth = Sources + 1,
+    localparam int unsigned IndexW = $clog2(Depth),
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic      [Sources-1:0] source_valid_i,
-    output logic      [Sources-1:0] source_pop_o,
+    output logic      [Sources-1:0] source_ready_o,
     input  rsp_flit_t [Sources-1:0] source_flit_i,
     output logic                    rsp_valid_o,
     input  logic                    rsp_ready_i,
-    output rsp_flit_t               rsp_flit_o
+    output rsp_flit_t               rsp_flit_o,
+    output logic                    empty_o
 );
 
-  logic [Sources-1:0] pick;
-  logic [Sources-1:0] held;
-  logic               stalled;
+  // Output queue
+  rsp_flit_t [  Depth-1:0] entry;
+  rsp_flit_t [  Depth-1:0] entry_next;
+  logic      [ IndexW-1:0] read_index;
+  logic      [ IndexW-1:0] read_next;
+  logic                    valid;
+  logic      [ IndexW-1:0] write_index;
+  logic      [ CountW-1:0] count;
+  logic      [ CountW-1:0] count_next;
+  logic      [ CountW-1:0] room_next;
+  logic                    pop;
 
-  // Offer only the held source while the response router refuses, so the offered flit holds still
+  // Registered grants
+  logic      [Sources-1:0] grant;
+  logic      [Sources-1:0] grant_next;
+  // Keep the taken flags as nets, so that a grant flop drives its port and three gates rather than
+  // the select of every entry
+  (* keep *)
+  logic      [Sources-1:0] take;
+  logic      [Sources-1:0] pick;
+  logic                    pick_used;
+
+  function automatic logic [IndexW-1:0] wrap(int unsigned index);
+    return IndexW'((index >= Depth) ? index - Depth : index);
+  endfunction
+
+  assign take = source_valid_i & grant;
+  assign pop = rsp_valid_o && rsp_ready_i;
+  assign count_next = count + CountW'($countones(take)) - CountW'(pop);
+  assign room_next = CountW'(Depth) - count_next;
+
+  // Grant every source while the queue has room for all of them, so a lone response passes in
+  // one cycle, and otherwise one source in turn
   imd_rr_arb #(
       .Requesters(Sources)
   ) u_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .request_i(stalled ? held : source_valid_i),
-      .advance_i(rsp_valid_o && rsp_ready_i),
+      .request_i(source_valid_i),
+      .advance_i(pick_used),
       .grant_o  (pick)
   );
 
   always_comb begin
-    rsp_flit_o = '0;
+    grant_next = '0;
+    pick_used  = 1'b0;
+    if (room_next >= CountW'(Sources)) begin
+      grant_next = '1;
+    end else if (room_next != '0) begin
+      grant_next = pick;
+      pick_used  = (pick != '0);
+    end
+  end
+
+  // Queue the taken flits in source order
+  always_comb begin
+    int unsigned offset;
+    entry_next = entry;
+    offset = 0;
     for (int source = 0; source < Sources; source++) begin
-      if (pick[source]) begin
-        rsp_flit_o = source_flit_i[source];
+      if (take[source]) begin
+        entry_next[wrap(int'(write_index)+offset)] = source_flit_i[source];
+        offset++;
       end
     end
   end
 
-  assign rsp_valid_o  = source_valid_i != '0;
-  assign source_pop_o = rsp_ready_i ? pick : '0;
+  assign read_next = pop ? wrap(int'(read_index) + 1) : read_index;
+
+  // Entries need no reset. The output register holds the next head entry, so the response
+  // leaves from flops.
+  always_ff @(posedge clk) begin
+    entry      <= entry_next;
+    rsp_flit_o <= entry_next[read_next];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stalled <= 1'b0;
-      held    <= '0;
+      read_index  <= '0;
+      write_index <= '0;
+      count       <= '0;
+      valid       <= 1'b0;
+      grant       <= '1;
     end else begin
-      stalled <= rsp_valid_o && !rsp_ready_i;
-      held    <= pick;
+      read_index  <= read_next;
+      write_index <= wrap(int'(write_index) + $countones(take));
+      count       <= count_next;
+      valid       <= (count_next != '0);
+      grant       <= grant_next;
     end
   end
+
+  assign source_ready_o = grant;
+  assign rsp_valid_o = valid;
+  assign empty_o = !valid;
 
 `ifndef SYNTHESIS
   rsp_stable_a :
@@ -58,10 +121,20 @@ module imd_target_merge #(
                    rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
       rsp_flit_o
   ));
-  held_still_valid_a :
-  assert property (@(posedge clk) disable iff (!rst_n) stalled |-> (held & ~source_valid_i) == '0);
-  pop_offered_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (source_pop_o & ~source_valid_i) == '0);
+  output_is_head_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_valid_o |-> rsp_flit_o == entry[read_index]);
+  takes_fit_a :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count) + $countones(
+      take
+  ) <= int'(Depth));
+  for (genvar source = 0; source < Sources; source++) begin : g_source_checks
+    source_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     source_valid_i[source] && !grant[source] |=> source_valid_i[source] && $stable(
+        source_flit_i[source]
+    ));
+  end
 `endif
 
 endmodule

@@ -7,9 +7,9 @@ package imd_target_pkg;
   // Word pairs and slots
   localparam int unsigned PairW = WordOffsetW - 1;
   localparam int unsigned FlitPosW = 3;
-  localparam int unsigned SlotW = 2;
-  localparam int unsigned RspSlots = 4;
-  localparam int unsigned LocalSlots = 3;
+  localparam int unsigned SlotW = 3;
+  localparam int unsigned RspSlots = 6;
+  localparam int unsigned LocalSlots = 5;
   localparam int unsigned LocalDepth = 2;
   localparam int unsigned ScrubDepth = 2;
   localparam int unsigned AckDepth = 2;

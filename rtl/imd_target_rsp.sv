@@ -36,7 +36,7 @@ module imd_target_rsp
     input  adone_t                          done_i,
     // Response out
     output logic                            rsp_valid_o,
-    input  logic                            rsp_pop_i,
+    input  logic                            rsp_ready_i,
     output rsp_flit_t                       rsp_flit_o,
     output logic                            empty_o
 );
@@ -51,9 +51,15 @@ module imd_target_rsp
   rsp_head_t [    Slots-1:0]                      head;
   logic      [    Slots-1:0][FlitWords-1:0][31:0] data;
   logic      [    Slots-1:0][FlitWords-1:0]       poison;
+  rsp_head_t [    Slots-1:0]                      head_next;
+  logic      [    Slots-1:0][FlitWords-1:0][31:0] data_next;
+  logic      [    Slots-1:0][FlitWords-1:0]       poison_next;
   logic      [    SlotW-1:0]                      drain_ptr;
+  logic      [    SlotW-1:0]                      drain_next;
   logic                                           report;
   logic      [    SlotW-1:0]                      report_slot;
+  logic      [    SlotW-1:0]                      report_next;
+  logic                                           pop;
 
   // Read return registered for one cycle
   logic                                           capture_valid;
@@ -66,6 +72,7 @@ module imd_target_rsp
   assign done_here = done_valid_i && done_i.source == Source
                      && done_i.kind inside {AopAmo, AopMerge};
   assign barrier_here = done_valid_i && done_i.source == Source && done_i.kind == AopTxbar;
+  assign pop = rsp_valid_o && rsp_ready_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,50 +123,57 @@ module imd_target_rsp
       .waiting_o(waiting),
       .report_o(report),
       .report_slot_o(report_slot),
+      .report_next_o(report_next),
       .drain_valid_o(rsp_valid_o),
       .drain_slot_o(drain_ptr),
-      .pop_i(rsp_pop_i),
+      .drain_next_o(drain_next),
+      .pop_i(pop),
       .empty_o(empty_o)
   );
 
   // Flit responses need no completion report
   logic unused_report;
-  assign unused_report = report ^ ^report_slot;
+  assign unused_report = report ^ ^report_slot ^ ^report_next;
 
-  // Data and poison need no reset; allocation clears them
-  always_ff @(posedge clk) begin
+  // Clear a slot at allocation, then fill in returned words and atomic results
+  always_comb begin
+    logic [   BankW-1:0] bank;
+    logic [        31:0] mask;
+    logic [FlitPosW-1:0] position;
+    bank        = '0;
+    mask        = '0;
+    position    = done_i.lane[FlitPosW-1:0];
+    head_next   = head;
+    data_next   = data;
+    poison_next = poison;
     if (alloc_i) begin
-      head[alloc_slot_o]   <= alloc_head_i;
-      data[alloc_slot_o]   <= '0;
-      poison[alloc_slot_o] <= '0;
+      head_next[alloc_slot_o]   = alloc_head_i;
+      data_next[alloc_slot_o]   = '0;
+      poison_next[alloc_slot_o] = '0;
     end
     if (capture_valid) begin
       for (int word = 0; word < FlitWords; word++) begin
         if (capture_words[word]) begin
-          logic [BankW-1:0] bank;
-          logic [     31:0] mask;
           bank = {capture_group, FlitPosW'(word)};
           for (int byte_index = 0; byte_index < 4; byte_index++) begin
             mask[8*byte_index+:8] = {8{head[capture_slot].byte_en[4*word+byte_index]}};
           end
-          data[capture_slot][word]   <= bank_data_i[bank] & mask;
-          poison[capture_slot][word] <= bank_poison_i[bank];
+          data_next[capture_slot][word]   = bank_data_i[bank] & mask;
+          poison_next[capture_slot][word] = bank_poison_i[bank];
         end
       end
     end
     // A barrier update only adds its poison to the words of the flit that carried it
     if (done_here || (barrier_here && done_i.poison)) begin
-      logic [FlitPosW-1:0] position;
-      position = done_i.lane[FlitPosW-1:0];
       if (done_i.kind == AopAmo) begin
-        data[done_i.slot][position] <= done_i.old[31:0];
+        data_next[done_i.slot][position] = done_i.old[31:0];
         if (done_i.wide) begin
-          data[done_i.slot][position+1] <= done_i.old[63:32];
+          data_next[done_i.slot][position+1] = done_i.old[63:32];
         end
       end
-      poison[done_i.slot][position] <= done_i.poison;
+      poison_next[done_i.slot][position] = done_i.poison;
       if (done_i.wide) begin
-        poison[done_i.slot][position+1] <= done_i.poison;
+        poison_next[done_i.slot][position+1] = done_i.poison;
       end
     end
   end
@@ -167,17 +181,22 @@ module imd_target_rsp
   logic unused_done_words;
   assign unused_done_words = ^{done_i.words, done_i.pair, done_i.flip, done_i.warp};
 
-  always_comb begin
-    rsp_flit_o        = '0;
-    rsp_flit_o.dest   = head[drain_ptr].dest;
-    rsp_flit_o.source = node_id_i;
-    rsp_flit_o.kind   = head[drain_ptr].kind;
-    rsp_flit_o.status = head[drain_ptr].status;
-    rsp_flit_o.poison = poison[drain_ptr];
-    rsp_flit_o.tag    = head[drain_ptr].tag;
-    rsp_flit_o.epoch  = head[drain_ptr].epoch;
-    rsp_flit_o.copy   = head[drain_ptr].copy;
-    rsp_flit_o.data   = data[drain_ptr];
+  // Slots need no reset; allocation clears them. The output register holds the flit of the next
+  // drain slot, so the response leaves from flops.
+  always_ff @(posedge clk) begin
+    head              <= head_next;
+    data              <= data_next;
+    poison            <= poison_next;
+    rsp_flit_o        <= '0;
+    rsp_flit_o.dest   <= head_next[drain_next].dest;
+    rsp_flit_o.source <= node_id_i;
+    rsp_flit_o.kind   <= head_next[drain_next].kind;
+    rsp_flit_o.status <= head_next[drain_next].status;
+    rsp_flit_o.poison <= poison_next[drain_next];
+    rsp_flit_o.tag    <= head_next[drain_next].tag;
+    rsp_flit_o.epoch  <= head_next[drain_next].epoch;
+    rsp_flit_o.copy   <= head_next[drain_next].copy;
+    rsp_flit_o.data   <= data_next[drain_next];
   end
 
 `ifndef SYNTHESIS
@@ -190,6 +209,16 @@ module imd_target_rsp
   barrier_holds_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    barrier_here |-> busy[done_i.slot] && waiting[done_i.slot][Hold]);
+  response_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
+      rsp_flit_o
+  ));
+  output_is_drain_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_valid_o |-> rsp_flit_o.data == data[drain_ptr]
+                                   && rsp_flit_o.poison == poison[drain_ptr]
+                                   && rsp_flit_o.tag == head[drain_ptr].tag);
 `endif
 
 endmodule

@@ -29,7 +29,7 @@ module imd_target_rsp_own
     input  logic                            done_valid_i,
     input  adone_t                          done_i,
     output logic                            rsp_valid_o,
-    input  logic                            rsp_pop_i,
+    input  logic                            rsp_ready_i,
     output rsp_flit_t                       rsp_flit_o,
     output logic                            empty_o
 );
@@ -59,7 +59,7 @@ module imd_target_rsp_own
       .done_valid_i(done_valid_i),
       .done_i(done_i),
       .rsp_valid_o(rsp_valid_o),
-      .rsp_pop_i(rsp_pop_i),
+      .rsp_ready_i(rsp_ready_i),
       .rsp_flit_o(rsp_flit_o),
       .empty_o(empty_o)
   );

@@ -137,9 +137,8 @@ module imd_slot_ring_check #(
   logic ring_drain_order;
   logic ring_drain_due;
 
-  assign ring_flags = ready_o == (stored_q != CountW'(Slots) || pop_i) &&
-      empty_o == (stored_q == '0);
-  assign ring_free = !alloc_i || !busy_o[alloc_slot_o] || (pop_i && drain_slot_o == alloc_slot_o);
+  assign ring_flags = ready_o == (stored_q != CountW'(Slots)) && empty_o == (stored_q == '0);
+  assign ring_free = !alloc_i || !busy_o[alloc_slot_o];
   assign ring_state = !tracking_q || (busy_o[slot_q] && waiting_o[slot_q] == waiting_q);
   assign ring_report_order = !tracked_report || (report_slot_o == slot_q && complete);
   assign ring_report_once = !(tracking_q && reported_q && report_o && report_slot_o == slot_q);
@@ -179,10 +178,9 @@ module imd_slot_ring_check #(
   ring_empty_a :
   assert property (@(posedge clk) disable iff (!rst_n) empty_o == (stored_q == '0));
   ring_ready_a :
-  assert property (@(posedge clk) disable iff (!rst_n) stored_q != CountW'(Slots) |-> ready_o);
+  assert property (@(posedge clk) disable iff (!rst_n) ready_o == (stored_q != CountW'(Slots)));
   ring_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   alloc_i && busy_o[alloc_slot_o] |-> pop_i && drain_slot_o == alloc_slot_o);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_i |-> !busy_o[alloc_slot_o]);
   ring_state_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    tracking_q |-> busy_o[slot_q] && waiting_o[slot_q] == waiting_q);

@@ -36,8 +36,10 @@ module imd_slot_ring_formal #(
     logic [ Slots-1:0][Words-1:0] waiting;
     logic                         report;
     logic [IndexW-1:0]            report_slot;
+    logic [IndexW-1:0]            report_next;
     logic                         drain_valid;
     logic [IndexW-1:0]            drain_slot;
+    logic [IndexW-1:0]            drain_next;
     logic                         empty;
 
     imd_slot_ring #(
@@ -57,8 +59,10 @@ module imd_slot_ring_formal #(
         .waiting_o    (waiting),
         .report_o     (report),
         .report_slot_o(report_slot),
+        .report_next_o(report_next),
         .drain_valid_o(drain_valid),
         .drain_slot_o (drain_slot),
+        .drain_next_o (drain_next),
         .pop_i        (pop_i[index]),
         .empty_o      (empty)
     );

@@ -6,6 +6,7 @@ TARGET_RTL := rtl/imd_pkg.sv rtl/imd_fp_pkg.sv rtl/imd_target_pkg.sv rtl/imd_fif
   rtl/imd_fp_align.sv rtl/imd_fp_sum.sv rtl/imd_fp_round.sv rtl/imd_atomic.sv \
   rtl/imd_target_flit.sv rtl/imd_target_warp_load.sv rtl/imd_target_warp_bank.sv \
   rtl/imd_target_warp.sv rtl/imd_slot_ring.sv rtl/imd_target_rsp.sv \
+  rtl/imd_target_lrsp_slots.sv rtl/imd_target_lrsp_lanes.sv \
   rtl/imd_target_lrsp.sv rtl/imd_txbar.sv \
   rtl/imd_target_bulk.sv rtl/imd_target_arb.sv rtl/imd_target_banks.sv \
   rtl/imd_target_ingress.sv rtl/imd_target_merge.sv rtl/imd_target.sv
