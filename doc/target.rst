@@ -60,7 +60,8 @@ The target is split into these modules.
      - Error state per source and copy, and the bulk acknowledgments
        with the write-backs each one waits for
    * - ``imd_atomic``
-     - The four-stage read-modify-write pipeline
+     - The read-modify-write pipeline: four stages and the write-back
+       register
    * - ``imd_target_pkg``
      - Types shared by these modules
 
@@ -185,7 +186,9 @@ Matched and finished warps become ready with their status. The completion
 register takes every ready warp that shares the status of the lowest ready
 warp as one ``wrsp_t`` beat on ``done_o``, so all warps of one flip leave
 together. ``wait_busy_o`` shows the parked warps and ``wait_start_o``
-pulses as a warp parks.
+pulses in the cycle after a warp parks. A wait retires from the local
+queue in the cycle after its read is granted. The barrier engine drives
+every output from its own flops, the read it offers included.
 
 An uncorrectable barrier word is never written. The error is reported
 with ``ErrUncorrected``, every warp parked on the barrier completes with
@@ -209,10 +212,11 @@ The register keeps the update off the banks that the data is using. It
 offers the update only in a cycle in which the head asks for neither of
 the barrier's two banks and the bulk head was granted neither of them in
 the cycle before. Flits of a packet come one per cycle, so the banks of
-the last cycle are wanted again four cycles later, which is when the
-update writes back. With 16 banks the data meets every slot at the
-update's read or at its write-back, so once the update has waited two
-cycles only its read is kept clear of the head. The update is offered at
+the last cycle are wanted again four cycles later, one cycle before the
+update writes back. With 16 banks each bank takes data every other cycle,
+and the write-back comes four cycles after the read, so a slot that is
+clear for the read is clear for the write-back as well. Once the update
+has waited two cycles, only its read is kept clear of the head. The update is offered at
 once when the head cannot go on without it: its remaining words are all held by it, it has merges
 waiting behind it, or it has finished its data and needs the register
 for its own update. At 32 banks a stream of 128-byte packets whose
@@ -302,11 +306,11 @@ and joins the next wave.
 
 *Same-address hold.* A plain read or write of a word that an operation in
 the atomic pipeline has read but not yet written waits until that write
-is done. Each head compares its own words with the words of the correct
-and execute stages before it asks for banks, so the compare stays off the
-grant path. A held lane of a warp does not lead its bank in that cycle.
-The write stage needs no compare, because its write
-takes the bank. An operation does not wait for an operation ahead on
+is done. Each head compares its own words with the words of the correct,
+execute and round stages before it asks for banks, so the compare stays
+off the grant path. A held lane of a warp does not lead its bank in that
+cycle. The write-back register needs no compare, because its write takes
+the bank. An operation does not wait for an operation ahead on
 its word, since it takes that operation's result by forwarding.
 
 Remote share
@@ -340,25 +344,83 @@ Atomic pipeline
 ===============
 
 ``imd_atomic`` accepts one 32-bit or 64-bit lane operation per cycle. An
-operation is one of an atomic function, a sub-word merge, or a scrub.
+operation is one of an atomic function, a sub-word merge, a barrier update
+or wait, or a scrub. It passes four stages of work and then the write-back
+register, which drives the bank write and the completion straight from
+flops. An operation that enters in cycle T writes its banks in cycle T+4.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 85
+   :widths: 15 10 75
 
    * - Stage
+     - Cycle
      - Work
    * - Read
+     - T
      - The operation wins its banks (both words of a 64-bit operation) and
-       reads them
+       reads them, with ``enter_i`` high
    * - Correct
-     - SECDED correction, the forwarding multiplexer, floating-point
-       exponent compare and alignment
+     - T+1
+     - SECDED correction of ``read_code_i``, the forwarding multiplexer,
+       floating-point unpack and exponent compare, and the register of
+       the ECC report
    * - Execute
-     - Integer function, merge, floating-point add and normalize
-   * - Write
-     - Floating-point rounding, ECC encoding and the bank write, with
-       priority at its banks
+     - T+2
+     - Integer function, merge, barrier update, floating-point magnitude
+       compare, alignment, add and normalize
+   * - Round
+     - T+3
+     - Floating-point rounding and ECC encoding into the write-back
+       register
+   * - Write-back
+     - T+4
+     - The register drives the bank write, ``done_o`` and the forwarded
+       value
+
+The correct stage keeps only the exponent differences of the
+floating-point operation, both ways, and the execute stage picks the
+distance from them. Behind the bank read, the correction and the
+forwarding multiplexer, the whole alignment left the correct stage
+107 ps short of the period, and 90 ps short with only the shift moved
+out, while the execute stage had more than 500 ps to spare
+(``make synth-atomic``).
+
+.. list-table:: Ports of ``imd_atomic``
+   :header-rows: 1
+   :widths: 25 12 63
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``enter_i``, ``op_i``
+     - in
+     - An operation enters, and its banks are read in this cycle
+   * - ``read_code_i``
+     - in
+     - Read data of every bank, one cycle after ``enter_i``
+   * - ``correct_stage_o``, ``execute_stage_o``, ``round_stage_o``
+     - out
+     - Occupancy of each stage (``astage_t``): valid, floating-point,
+       pair and words, and in the round stage whether the operation will
+       write
+   * - ``wb_valid_o``, ``wb_pair_o``, ``wb_words_o``, ``wb_code_o``
+     - out
+     - Bank write of this cycle, from the write-back register
+   * - ``done_valid_o``, ``done_o``
+     - out
+     - Completion of every operation other than a scrub, in the
+       write-back cycle
+   * - ``ecc_event_o``, ``ecc_corrected_o``
+     - out
+     - ECC report of the operation that left the correct stage in the
+       previous cycle, and the words it corrected
+   * - ``idle_o``
+     - out
+     - No operation in any stage
+
+Every output comes from a flop or from flops through a few gates, and no
+input reaches an output in the same cycle.
 
 Forwarding sources, youngest first, for each word of an operation in the
 correct stage:
@@ -370,32 +432,40 @@ correct stage:
    * - Source
      - Use
    * - Execute stage (one ahead)
-     - The value is taken at the start of the execute stage from the
-       write stage's register. Integer operations only
-   * - Write stage (two ahead)
+     - The value is taken at the start of the execute stage from the round
+       stage's register. Integer results only
+   * - Round stage (two ahead)
      - The registered integer result
-   * - Written register (three ahead)
-     - The value written in the previous cycle. An operation three behind
+   * - Write-back register (three ahead)
+     - The final value, rounded floating-point results included
+   * - Written register (four ahead)
+     - The value written in the previous cycle. An operation four behind
        the write of its word shares the bank with that write instead of
        reading it
    * - Bank
      - The corrected read data
 
-An integer operation right behind another on the same word therefore
-takes its result with no stall. A floating-point result is final only
-after rounding in the write stage, so an operation waits while an
-operation on one of its words one stage ahead is a floating-point
-operation or it is one itself, and while the operation two ahead is a
-floating-point operation. The wait is at most two cycles. A
-floating-point operation behind an integer operation one ahead waits one
-cycle, because its alignment needs the old value in the correct stage.
+Every source carries the poison of each word with its value. An integer
+operation right behind another on the same word therefore takes its
+result with no stall.
+
+A floating-point result is final only after rounding in the round stage,
+so it is forwarded from the write-back register at the earliest. An
+operation waits while an operation on one of its words one stage ahead
+is a floating-point operation or it is one itself, and while the
+operation two ahead is a floating-point operation. The wait is at most
+two cycles. A floating-point operation behind an integer operation one
+ahead waits one cycle, because its exponent compare needs the old value
+in the correct stage. The bound cannot be shorter for a floating-point
+operation behind another, because the rounded value must reach the
+correct stage.
 
 The operation waits in front of the read stage, at the head of its
 queue, and is not granted its banks until the floating-point operation
-has reached the write stage. It then takes the rounded result from the
-written register, with the same latency as holding it in the correct
-stage. Because it has read nothing while it waits, it never holds a stale
-operand, and operations on other words enter the pipeline meanwhile.
+has reached the round stage. It then takes the rounded result from the
+write-back register. Because it has read nothing while it waits, it never
+holds a stale operand, and operations on other words enter the pipeline
+meanwhile.
 
 Poison travels with a forwarded value. An operation that reads or takes a
 word with an uncorrectable error returns poison, writes nothing and
@@ -405,6 +475,12 @@ poison of each word, so a 32-bit operation on the good word of a poisoned
 64-bit operation still takes a good value and completes. A
 compare-and-swap whose compare fails writes nothing, unless its read
 corrected a word, in which case it writes the old value back.
+
+The write-back register takes its banks in its own cycle, ahead of every
+other requester. A bank path whose grants are registered one cycle before
+the bank access reserves them from ``round_stage_o`` instead: when its
+``write`` bit is set, the operation in the round stage writes the words
+``words`` of ``pair`` in the next cycle, and otherwise nothing is written.
 
 ECC, scrub and fault injection
 ==============================
@@ -603,6 +679,11 @@ results with the host's floating-point arithmetic through DPI-C.
      - A local load corrects a word and an add reaches the word before its
        scrub. The word ends with the add's result, and a later read finds
        no error
+   * - ``pipe_write_back_bank``
+     - An add from the ordered or own-rank queue followed by ordered
+       stores that write every bank of its sector in other rows, one flit
+       per cycle. The add's word takes exactly one bank write, and every
+       word reads back its last value
    * - ``msg_bulk_ack_order``
      - The first flit of a two-flit copy is granted in part under bank
        conflicts. The acknowledgment leaves only when both flits are in
@@ -680,12 +761,12 @@ remote flit, with local warps reading every bank in every cycle.
      - 50.0 %
    * - 32 dependent integer adds on one word, first request to last response
      - one add per cycle
-     - 48 cycles
-     - 48 cycles
+     - 56 cycles
+     - 56 cycles
    * - 16 dependent FP32 adds on one word, first request to last response
      - at most two cycles of wait per add
-     - 55 cycles
-     - 55 cycles
+     - 56 cycles
+     - 56 cycles
    * - Wait of an integer operation right behind a floating-point one on
        its word
      - at most two cycles
@@ -703,8 +784,8 @@ remote flit, with local warps reading every bank in every cycle.
        packet's first flit, first flit to acknowledgment, against the
        same flits uncounted (68 cycles)
      - 90 %
-     - 72 cycles (94.4 %)
-     - 86 cycles (79.1 %)
+     - 73 cycles (93.2 %)
+     - 73 cycles (93.2 %)
 
 Synthesis
 =========
@@ -1005,11 +1086,6 @@ Known limitations
   corrects and reports it again.
 * The local queue serves one entry at a time, so a warp whose lanes lost
   banks to remote traffic leaves the other banks idle in its next wave.
-* With 16 banks a 128-byte packet writes each bank twice, so the
-  barrier's two banks take two data writes, the update's read and its
-  write-back in every four cycles. Any slot for the update meets the data
-  once, and a counted bulk stream runs at about 80 % of the uncounted
-  one.
 * The target misses 533 MHz by 2,823 ps before placement
   (``make synth``). The worst path starts at the correct stage of the
   atomic pipeline, runs through the warp head's same-address hold, bank

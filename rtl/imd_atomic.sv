@@ -17,10 +17,11 @@ module imd_atomic
     input  logic                              enter_i,
     input  aop_t                              op_i,
     input  logic       [Banks-1:0][CodeW-1:0] read_code_i,
-    // Occupancy for the hold and the interlock
+    // Occupancy for the hold, the interlock and the write-back reservation
     output astage_t                           correct_stage_o,
     output astage_t                           execute_stage_o,
-    // Write-back
+    output astage_t                           round_stage_o,
+    // Write-back register
     output logic                              wb_valid_o,
     output logic       [PairW-1:0]            wb_pair_o,
     output logic       [      1:0]            wb_words_o,
@@ -29,95 +30,120 @@ module imd_atomic
     output logic                              done_valid_o,
     output adone_t                            done_o,
     output err_event_t                        ecc_event_o,
+    output logic       [      1:0]            ecc_corrected_o,
     output logic                              idle_o
 );
 
   localparam int unsigned BankW = $clog2(Banks);
   localparam int unsigned WordW = DataWordW;
 
-  // Correction stage
-  logic                          correct_valid;
-  aop_t                          correct_op;
-  logic                          correct_fp;
-  logic [        1:0][CodeW-1:0] correct_code;
-  logic [        1:0][WordW-1:0] memory_word;
-  logic [        1:0]            memory_corrected;
-  logic [        1:0]            memory_uncorrectable;
-  logic [        1:0]            ahead_hit;
-  logic [        1:0]            write_hit;
-  logic [        1:0]            written_hit;
-  logic [        1:0][WordW-1:0] correct_word;
-  logic [        1:0]            correct_poison;
-  logic [        1:0]            from_memory;
-  logic [        1:0]            used_corrected;
-  logic [        1:0]            used_uncorrectable;
-  logic [  WordW-1:0]            align_old;
-  logic [OffsetW-1:0]            ecc_offset;
+  // Correct stage
+  logic                                correct_valid;
+  aop_t                                correct_op;
+  logic                                correct_fp;
+  logic       [        1:0][CodeW-1:0] correct_code;
+  logic       [        1:0][WordW-1:0] memory_word;
+  logic       [        1:0]            memory_corrected;
+  logic       [        1:0]            memory_uncorrectable;
+  logic       [        1:0]            execute_hit;
+  logic       [        1:0]            round_hit;
+  logic       [        1:0]            wb_hit;
+  logic       [        1:0]            written_hit;
+  logic       [        1:0][WordW-1:0] forwarded_word;
+  logic       [        1:0]            forwarded_poison;
+  logic       [        1:0][WordW-1:0] correct_word;
+  logic       [        1:0]            correct_poison;
+  logic       [        1:0]            from_memory;
+  logic       [        1:0]            used_corrected;
+  logic       [        1:0]            used_uncorrectable;
+  logic       [  WordW-1:0]            align_old;
+  logic       [OffsetW-1:0]            ecc_offset;
+  err_event_t                          ecc_event;
 
   // Execute stage
-  logic                          execute_valid;
-  aop_t                          execute_op;
-  logic                          execute_fp;
-  logic [        1:0][WordW-1:0] execute_word;
-  logic [        1:0]            execute_word_poison;
-  logic [        1:0]            execute_take_ahead;
-  logic                          execute_force;
-  logic [        1:0][WordW-1:0] execute_old;
-  logic [        1:0]            execute_old_poison;
-  logic [       63:0]            execute_old_value;
-  logic [       63:0]            int_result;
-  logic                          int_write;
-  logic [  WordW-1:0]            merged;
-  logic [       63:0]            execute_result;
-  logic                          execute_request;
-  logic [       31:0]            barrier_bytes;
-  logic [       15:0]            barrier_count;
-  logic                          barrier_complete;
-  logic [       63:0]            barrier_result;
-  logic                          execute_flip;
+  logic                                execute_valid;
+  aop_t                                execute_op;
+  logic                                execute_fp;
+  logic       [        1:0][WordW-1:0] execute_word;
+  logic       [        1:0]            execute_word_poison;
+  logic       [        1:0]            execute_take_ahead;
+  logic                                execute_force;
+  logic       [        1:0][WordW-1:0] execute_old;
+  logic       [        1:0]            execute_old_poison;
+  logic       [       63:0]            execute_old_value;
+  logic                                execute_poisoned;
+  logic       [       63:0]            int_result;
+  logic                                int_write;
+  logic       [  WordW-1:0]            merged;
+  logic       [       63:0]            execute_result;
+  logic                                execute_request;
+  logic       [       31:0]            barrier_bytes;
+  logic       [       15:0]            barrier_count;
+  logic                                barrier_complete;
+  logic       [       63:0]            barrier_result;
+  logic                                execute_flip;
 
-  // Write stage
-  logic                          write_valid;
-  aop_t                          write_op;
-  logic                          write_fp;
-  logic [        1:0][WordW-1:0] write_old;
-  logic [        1:0]            write_old_poison;
-  logic [       63:0]            write_result;
-  logic                          write_request;
-  logic                          write_force;
-  logic                          write_poisoned;
-  logic                          write_flip;
-  logic                          write_effective;
-  logic [  WordW-1:0]            fp_result;
-  logic [       63:0]            final_value;
-  logic [        1:0][WordW-1:0] forward_word;
-  logic [        1:0]            forward_poison;
-  logic [        1:0][WordW-1:0] new_word;
-  logic [        1:0][WordW-1:0] written_next;
+  // Round stage
+  logic                                round_valid;
+  aop_t                                round_op;
+  logic                                round_fp;
+  logic       [        1:0][WordW-1:0] round_old;
+  logic       [        1:0]            round_old_poison;
+  logic       [       63:0]            round_result;
+  logic                                round_request;
+  logic                                round_force;
+  logic                                round_poisoned;
+  logic                                round_write;
+  logic                                round_flip;
+  logic       [  WordW-1:0]            fp_result;
+  logic       [       63:0]            final_value;
+  logic       [        1:0][WordW-1:0] round_forward_word;
+  logic       [        1:0]            round_forward_poison;
+  logic       [        1:0][WordW-1:0] new_word;
+  logic       [        1:0][WordW-1:0] after_word;
+  logic       [        1:0][CodeW-1:0] new_code;
+  adone_t                              round_done;
 
-  // Written stage, the value a write-back left in memory last cycle
-  logic                          written_valid;
-  logic [  PairW-1:0]            written_pair;
-  logic [        1:0]            written_words;
-  logic [        1:0][WordW-1:0] written_word;
-  logic [        1:0]            written_poison;
+  // Write-back register
+  logic                                wb_stage_valid;
+  logic                                wb_write;
+  logic                                wb_done_valid;
+  logic       [  PairW-1:0]            wb_pair;
+  logic       [        1:0]            wb_words;
+  logic       [        1:0][CodeW-1:0] wb_code;
+  logic       [        1:0][WordW-1:0] wb_word;
+  logic       [        1:0]            wb_poison;
+  adone_t                              wb_done;
+
+  // Written register, the value the write-back register left in memory last cycle
+  logic                                written_valid;
+  logic       [  PairW-1:0]            written_pair;
+  logic       [        1:0]            written_words;
+  logic       [        1:0][WordW-1:0] written_word;
+  logic       [        1:0]            written_poison;
 
   // Advance valid bits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      correct_valid <= 1'b0;
-      execute_valid <= 1'b0;
-      write_valid   <= 1'b0;
-      written_valid <= 1'b0;
+      correct_valid  <= 1'b0;
+      execute_valid  <= 1'b0;
+      round_valid    <= 1'b0;
+      wb_stage_valid <= 1'b0;
+      wb_write       <= 1'b0;
+      wb_done_valid  <= 1'b0;
+      written_valid  <= 1'b0;
     end else begin
-      correct_valid <= enter_i;
-      execute_valid <= correct_valid;
-      write_valid   <= execute_valid;
-      written_valid <= write_valid;
+      correct_valid  <= enter_i;
+      execute_valid  <= correct_valid;
+      round_valid    <= execute_valid;
+      wb_stage_valid <= round_valid;
+      wb_write       <= round_valid && round_write;
+      wb_done_valid  <= round_valid && round_op.kind != AopScrub;
+      written_valid  <= wb_stage_valid;
     end
   end
 
-  // Load the correction stage
+  // Load the correct stage
   always_ff @(posedge clk) begin
     if (enter_i) begin
       correct_op <= op_i;
@@ -150,28 +176,38 @@ module imd_atomic
     end
   end
 
-  // Forward from younger to older stages ahead
+  // Forward the youngest value of each word from the stages ahead
   always_comb begin
     for (int word = 0; word < 2; word++) begin
-      ahead_hit[word] = execute_valid && execute_op.pair == correct_op.pair
-                        && execute_op.words[word];
-      write_hit[word] = write_valid && write_op.pair == correct_op.pair && write_op.words[word];
+      execute_hit[word] = execute_valid && execute_op.pair == correct_op.pair
+                          && execute_op.words[word];
+      round_hit[word] = round_valid && round_op.pair == correct_op.pair && round_op.words[word];
+      wb_hit[word] = wb_stage_valid && wb_pair == correct_op.pair && wb_words[word];
       written_hit[word] = written_valid && written_pair == correct_op.pair && written_words[word];
-      from_memory[word] = 1'b0;
-      if (ahead_hit[word]) begin
-        correct_word[word]   = '0;
-        correct_poison[word] = 1'b0;
-      end else if (write_hit[word]) begin
-        correct_word[word]   = forward_word[word];
-        correct_poison[word] = forward_poison[word];
-      end else if (written_hit[word]) begin
-        correct_word[word]   = written_word[word];
-        correct_poison[word] = written_poison[word];
+      from_memory[word] = !(execute_hit[word] || round_hit[word] || wb_hit[word]
+                            || written_hit[word]);
+      if (execute_hit[word]) begin
+        forwarded_word[word]   = '0;
+        forwarded_poison[word] = 1'b0;
+      end else if (round_hit[word]) begin
+        forwarded_word[word]   = round_forward_word[word];
+        forwarded_poison[word] = round_forward_poison[word];
+      end else if (wb_hit[word]) begin
+        forwarded_word[word]   = wb_word[word];
+        forwarded_poison[word] = wb_poison[word];
       end else begin
-        correct_word[word]   = memory_word[word];
-        correct_poison[word] = memory_uncorrectable[word];
-        from_memory[word]    = 1'b1;
+        forwarded_word[word]   = written_word[word];
+        forwarded_poison[word] = written_poison[word];
       end
+    end
+  end
+
+  // Put the memory word last, because the read data arrives late in the cycle
+  always_comb begin
+    for (int word = 0; word < 2; word++) begin
+      correct_word[word] = from_memory[word] ? memory_word[word] : forwarded_word[word];
+      correct_poison[word] = from_memory[word] ? memory_uncorrectable[word]
+                                               : forwarded_poison[word];
     end
   end
 
@@ -181,40 +217,50 @@ module imd_atomic
 
   // Report errors of operations other than scrubs
   always_comb begin
-    ecc_event_o = '0;
-    ecc_offset  = OffsetW'({correct_op.pair, 1'b0, 2'b00});
+    ecc_event  = '0;
+    ecc_offset = OffsetW'({correct_op.pair, 1'b0, 2'b00});
     if (correct_valid && correct_op.kind != AopScrub) begin
       if (|used_uncorrectable) begin
-        ecc_event_o.valid  = 1'b1;
-        ecc_event_o.kind   = ErrUncorrected;
-        ecc_event_o.offset = ecc_offset | OffsetW'({!used_uncorrectable[0], 2'b00});
+        ecc_event.valid  = 1'b1;
+        ecc_event.kind   = ErrUncorrected;
+        ecc_event.offset = ecc_offset | OffsetW'({!used_uncorrectable[0], 2'b00});
       end else if (|used_corrected) begin
-        ecc_event_o.valid  = 1'b1;
-        ecc_event_o.kind   = ErrCorrected;
-        ecc_event_o.offset = ecc_offset | OffsetW'({!used_corrected[0], 2'b00});
+        ecc_event.valid  = 1'b1;
+        ecc_event.kind   = ErrCorrected;
+        ecc_event.offset = ecc_offset | OffsetW'({!used_corrected[0], 2'b00});
       end
-      ecc_event_o.second = &(used_uncorrectable | used_corrected);
-      ecc_event_o.source = correct_op.sm;
+      ecc_event.second = &(used_uncorrectable | used_corrected);
+      ecc_event.source = correct_op.sm;
     end
   end
 
-  // Load the execute stage
-  always_ff @(posedge clk) begin
-    if (correct_valid) begin
-      execute_op          <= correct_op;
-      execute_fp          <= correct_fp;
-      execute_word        <= correct_word;
-      execute_word_poison <= correct_poison;
-      execute_take_ahead  <= ahead_hit & correct_op.words;
-      execute_force       <= |used_corrected;
+  // Register the report, so no read data reaches an output in its own cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_event_o     <= '0;
+      ecc_corrected_o <= '0;
+    end else begin
+      ecc_event_o     <= ecc_event;
+      ecc_corrected_o <= ecc_event.valid ? used_corrected : '0;
     end
+  end
+
+  // Load the execute stage. Stage registers load every cycle and are qualified by their valid
+  // bits, so the valid flops that drive the occupancy outputs carry no enable fanout.
+  always_ff @(posedge clk) begin
+    execute_op          <= correct_op;
+    execute_fp          <= correct_fp;
+    execute_word        <= correct_word;
+    execute_word_poison <= correct_poison;
+    execute_take_ahead  <= execute_hit & correct_op.words;
+    execute_force       <= |used_corrected;
   end
 
   // Take the result of the operation just ahead
   always_comb begin
     for (int word = 0; word < 2; word++) begin
-      execute_old[word] = execute_take_ahead[word] ? forward_word[word] : execute_word[word];
-      execute_old_poison[word] = execute_take_ahead[word] ? forward_poison[word]
+      execute_old[word] = execute_take_ahead[word] ? round_forward_word[word] : execute_word[word];
+      execute_old_poison[word] = execute_take_ahead[word] ? round_forward_poison[word]
                                                           : execute_word_poison[word];
     end
     if (execute_op.wide) begin
@@ -223,6 +269,8 @@ module imd_atomic
       execute_old_value = {32'h0, execute_op.words[1] ? execute_old[1] : execute_old[0]};
     end
   end
+
+  assign execute_poisoned = |(execute_old_poison & execute_op.words);
 
   // Integer functions
   imd_amo_int u_amo_int (
@@ -298,27 +346,26 @@ module imd_atomic
     endcase
   end
 
-  // Load the write stage
+  // Load the round stage
   always_ff @(posedge clk) begin
-    if (execute_valid) begin
-      write_op         <= execute_op;
-      write_fp         <= execute_fp;
-      write_old        <= execute_old;
-      write_old_poison <= execute_old_poison;
-      write_result     <= execute_result;
-      write_request    <= execute_request;
-      write_force      <= execute_force;
-      write_poisoned   <= |(execute_old_poison & execute_op.words);
-      write_flip       <= execute_flip;
-    end
+    round_op         <= execute_op;
+    round_fp         <= execute_fp;
+    round_old        <= execute_old;
+    round_old_poison <= execute_old_poison;
+    round_result     <= execute_result;
+    round_request    <= execute_request;
+    round_force      <= execute_force;
+    round_poisoned   <= execute_poisoned;
+    round_write      <= (execute_request || execute_force) && !execute_poisoned;
+    round_flip       <= execute_flip;
   end
 
-  // Floating-point stages span correction, execute and write
+  // Floating-point stages span correct, execute and round
   if (Cfg.fpamo) begin : g_fp
     imd_fp_pkg::fp_align_t align_next;
     imd_fp_pkg::fp_align_t execute_align;
     imd_fp_pkg::fp_sum_t   sum_next;
-    imd_fp_pkg::fp_sum_t   write_sum;
+    imd_fp_pkg::fp_sum_t   round_sum;
 
     imd_fp_align u_align (
         .amo_i(correct_op.amo),
@@ -350,12 +397,12 @@ module imd_atomic
     );
 
     always_ff @(posedge clk) begin
-      write_sum <= sum_next;
+      round_sum <= sum_next;
     end
 
     imd_fp_round u_round (
         .check_i (fp_primed[1]),
-        .stage_i (write_sum),
+        .stage_i (round_sum),
         .result_o(fp_result)
     );
   end else begin : g_no_fp
@@ -364,20 +411,19 @@ module imd_atomic
     assign fp_result = '0;
   end
 
-  assign final_value = write_fp ? {32'h0, fp_result} : write_result;
-  assign write_effective = (write_request || write_force) && !write_poisoned;
+  assign final_value = round_fp ? {32'h0, fp_result} : round_result;
 
-  // Per-word values after this write
+  // Per-word values after this operation; only the integer result is forwarded from here
   always_comb begin
     for (int word = 0; word < 2; word++) begin
       logic [WordW-1:0] result_word;
       logic [WordW-1:0] final_word;
-      result_word = write_op.wide ? write_result[32*word+:32] : write_result[31:0];
-      final_word = write_op.wide ? final_value[32*word+:32] : final_value[31:0];
-      forward_word[word] = (write_effective && write_request) ? result_word : write_old[word];
-      forward_poison[word] = !write_effective && write_old_poison[word];
-      new_word[word] = write_request ? final_word : write_old[word];
-      written_next[word] = write_effective ? new_word[word] : write_old[word];
+      result_word = round_op.wide ? round_result[32*word+:32] : round_result[31:0];
+      final_word = round_op.wide ? final_value[32*word+:32] : final_value[31:0];
+      round_forward_word[word] = (round_write && round_request) ? result_word : round_old[word];
+      round_forward_poison[word] = !round_write && round_old_poison[word];
+      new_word[word] = round_request ? final_word : round_old[word];
+      after_word[word] = round_write ? new_word[word] : round_old[word];
     end
   end
 
@@ -389,49 +435,59 @@ module imd_atomic
           .data_i(new_word[word]),
           .code_o(code)
       );
-      assign wb_code_o[word] = CodeW'(code);
+      assign new_code[word] = CodeW'(code);
     end else begin : g_plain
-      assign wb_code_o[word] = CodeW'(new_word[word]);
-    end
-  end
-
-  assign wb_valid_o = write_valid && write_effective;
-  assign wb_pair_o  = write_op.pair;
-  assign wb_words_o = write_op.words;
-
-  // Hold the last written value for an operation that skipped its bank read
-  always_ff @(posedge clk) begin
-    if (write_valid) begin
-      written_pair   <= write_op.pair;
-      written_words  <= write_op.words;
-      written_word   <= written_next;
-      written_poison <= {2{!write_effective}} & write_old_poison;
+      assign new_code[word] = CodeW'(new_word[word]);
     end
   end
 
   // Complete
   always_comb begin
-    done_o        = '0;
-    done_o.kind   = write_op.kind;
-    done_o.wide   = write_op.wide;
-    done_o.words  = write_op.words;
-    done_o.source = write_op.source;
-    done_o.slot   = write_op.slot;
-    done_o.lane   = write_op.lane;
-    done_o.poison = write_poisoned;
-    done_o.pair   = write_op.pair;
-    done_o.flip   = write_flip && !write_poisoned;
-    done_o.warp   = write_op.warp;
-    if (write_poisoned) begin
-      done_o.old = '0;
-    end else if (write_op.wide) begin
-      done_o.old = {write_old[1], write_old[0]};
+    round_done        = '0;
+    round_done.kind   = round_op.kind;
+    round_done.wide   = round_op.wide;
+    round_done.words  = round_op.words;
+    round_done.source = round_op.source;
+    round_done.slot   = round_op.slot;
+    round_done.lane   = round_op.lane;
+    round_done.poison = round_poisoned;
+    round_done.pair   = round_op.pair;
+    round_done.flip   = round_flip && !round_poisoned;
+    round_done.warp   = round_op.warp;
+    if (round_poisoned) begin
+      round_done.old = '0;
+    end else if (round_op.wide) begin
+      round_done.old = {round_old[1], round_old[0]};
     end else begin
-      done_o.old = {32'h0, write_op.words[1] ? write_old[1] : write_old[0]};
+      round_done.old = {32'h0, round_op.words[1] ? round_old[1] : round_old[0]};
     end
   end
 
-  assign done_valid_o = write_valid && write_op.kind != AopScrub;
+  // Load the write-back register
+  always_ff @(posedge clk) begin
+    wb_pair   <= round_op.pair;
+    wb_words  <= round_op.words;
+    wb_code   <= new_code;
+    wb_word   <= after_word;
+    wb_poison <= {2{!round_write}} & round_old_poison;
+    wb_done   <= round_done;
+  end
+
+  // Drive the bank write and the completion straight from the register
+  assign wb_valid_o   = wb_write;
+  assign wb_pair_o    = wb_pair;
+  assign wb_words_o   = wb_words;
+  assign wb_code_o    = wb_code;
+  assign done_valid_o = wb_done_valid;
+  assign done_o       = wb_done;
+
+  // Keep the last written value for an operation that shared the bank with that write
+  always_ff @(posedge clk) begin
+    written_pair   <= wb_pair;
+    written_words  <= wb_words;
+    written_word   <= wb_word;
+    written_poison <= wb_poison;
+  end
 
   // Occupancy
   always_comb begin
@@ -440,19 +496,27 @@ module imd_atomic
     correct_stage_o.fp    = correct_fp;
     correct_stage_o.pair  = correct_op.pair;
     correct_stage_o.words = correct_op.words;
+    correct_stage_o.write = 1'b0;
     execute_stage_o       = '0;
     execute_stage_o.valid = execute_valid;
     execute_stage_o.fp    = execute_fp;
     execute_stage_o.pair  = execute_op.pair;
     execute_stage_o.words = execute_op.words;
+    execute_stage_o.write = 1'b0;
+    round_stage_o         = '0;
+    round_stage_o.valid   = round_valid;
+    round_stage_o.fp      = round_fp;
+    round_stage_o.pair    = round_op.pair;
+    round_stage_o.words   = round_op.words;
+    round_stage_o.write   = round_valid && round_write;
   end
 
-  assign idle_o = !correct_valid && !execute_valid && !write_valid;
+  assign idle_o = !correct_valid && !execute_valid && !round_valid && !wb_stage_valid;
 
   // Operands are consumed in the execute stage
-  logic unused_write_fields;
-  assign unused_write_fields = ^{write_op.amo, write_op.operand, write_op.swap, write_op.byte_en,
-                                 write_op.sm};
+  logic unused_round_fields;
+  assign unused_round_fields = ^{round_op.amo, round_op.operand, round_op.swap, round_op.byte_en,
+                                 round_op.sm, round_force};
 
 `ifndef SYNTHESIS
   logic enter_fp;
@@ -476,15 +540,24 @@ module imd_atomic
                    && |(execute_op.words & op_i.words) |-> !execute_fp);
   forward_integer_only_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   correct_valid && |(write_hit & correct_op.words) |-> !write_fp);
+                   correct_valid && |(round_hit & correct_op.words) |-> !round_fp);
   take_ahead_integer_only_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   execute_valid && |execute_take_ahead |-> !write_fp && !execute_fp);
+                   execute_valid && |execute_take_ahead |-> !round_fp && !execute_fp);
   no_write_of_poison_a :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_valid_o |-> !write_poisoned);
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid_o |-> !wb_done.poison);
   scrub_writes_corrected_only_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   wb_valid_o && write_op.kind == AopScrub |-> write_force);
+                   round_stage_o.write && round_op.kind == AopScrub |-> round_force);
+  write_back_as_reserved_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   round_stage_o.write |=> wb_valid_o && wb_pair_o == $past(
+      round_stage_o.pair
+  ) && wb_words_o == $past(
+      round_stage_o.words
+  ));
+  no_write_back_unreserved_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !round_stage_o.write |=> !wb_valid_o);
 `endif
 
 endmodule

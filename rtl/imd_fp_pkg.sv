@@ -17,27 +17,32 @@ package imd_fp_pkg;
     FormatBf16 = 2'd2
   } fp_format_e;
 
-  // Aligned operands. The upper lane holds a binary32 word or the upper half of
-  // a packed pair and the lower lane the lower half. Significands are left
-  // aligned in the lane, and smaller carries guard, round and sticky bits below
-  // them. A raw lane already holds its final sign, exponent field and fraction
-  // (in larger), which the later stages pass through.
+  // Unpacked operands, index 0 the old value and 1 the operand. The upper
+  // lane holds a binary32 word or the upper half of a packed pair and the
+  // lower lane the lower half. Significands carry the hidden bit and are left
+  // aligned in the lane. The effective exponent of a subnormal is 1.
   typedef struct packed {
-    logic                       raw;
-    logic                       sign;
-    logic                       subtract;
-    logic [ExpW-1:0]            exponent;
-    logic [WideSigW-1:0]        larger;
-    logic [WideSigW+ExtraW-1:0] smaller;
+    logic                     add;
+    logic                     select;
+    logic                     minimum;
+    logic [1:0]               sign;
+    logic [1:0][ExpW-1:0]     exponent;
+    logic [1:0][WideSigW-1:0] significand;
+    logic [1:0]               is_nan;
+    logic [1:0]               is_inf;
+    logic [1:0][ExpW-1:0]     effective;
   } fp_align_wide_t;
 
   typedef struct packed {
-    logic                         raw;
-    logic                         sign;
-    logic                         subtract;
-    logic [ExpW-1:0]              exponent;
-    logic [NarrowSigW-1:0]        larger;
-    logic [NarrowSigW+ExtraW-1:0] smaller;
+    logic                       add;
+    logic                       select;
+    logic                       minimum;
+    logic [1:0]                 sign;
+    logic [1:0][ExpW-1:0]       exponent;
+    logic [1:0][NarrowSigW-1:0] significand;
+    logic [1:0]                 is_nan;
+    logic [1:0]                 is_inf;
+    logic [1:0][ExpW-1:0]       effective;
   } fp_align_narrow_t;
 
   typedef struct packed {

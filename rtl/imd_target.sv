@@ -195,6 +195,7 @@ module imd_target
   logic         [               Banks-1:0][      CodeW-1:0]            local_code;
   astage_t                                                             correct_stage;
   astage_t                                                             execute_stage;
+  astage_t                                                             round_stage;
   logic                                                                wb_valid;
   logic         [               PairW-1:0]                             wb_pair;
   logic         [                     1:0]                             wb_words;
@@ -202,6 +203,7 @@ module imd_target
   logic                                                                done_valid;
   adone_t                                                              done;
   err_event_t                                                          atomic_event;
+  logic         [                     1:0]                             atomic_corrected;
   logic                                                                atomic_idle;
 
   // Banks
@@ -315,6 +317,7 @@ module imd_target
         .pending_ops_o(flit_pending_ops[source]),
         .correct_stage_i(correct_stage),
         .execute_stage_i(execute_stage),
+        .round_stage_i(round_stage),
         .read_valid_o(flit_read_valid[source]),
         .read_words_o(flit_read_words[source]),
         .group_o(flit_group[source]),
@@ -409,6 +412,7 @@ module imd_target
       .op_grant_i(warp_op_grant),
       .correct_stage_i(correct_stage),
       .execute_stage_i(execute_stage),
+      .round_stage_i(round_stage),
       .read_lanes_o(warp_read_lanes),
       .lane_banks_o(warp_lane_banks),
       .slot_o(warp_slot),
@@ -582,6 +586,7 @@ module imd_target
       .read_code_i(bank_rdata),
       .correct_stage_o(correct_stage),
       .execute_stage_o(execute_stage),
+      .round_stage_o(round_stage),
       .wb_valid_o(wb_valid),
       .wb_pair_o(wb_pair),
       .wb_words_o(wb_words),
@@ -589,6 +594,7 @@ module imd_target
       .done_valid_o(done_valid),
       .done_o(done),
       .ecc_event_o(atomic_event),
+      .ecc_corrected_o(atomic_corrected),
       .idle_o(atomic_idle)
   );
 
@@ -686,16 +692,9 @@ module imd_target
         int'(flit_reject[OwnQueue].valid) + int'(warp_reject.valid);
   end
 
-  // Count the corrected words of the cycle. An uncorrectable atomic event with a second faulty
-  // word does not say whether that word was corrected, so the decoder flags of its two banks are
-  // read instead, because both words came from memory.
+  // Count the corrected words of the cycle
   always_comb begin
-    corrected_count = int'(read_corrected);
-    if (atomic_event.valid && atomic_event.kind == ErrCorrected) begin
-      corrected_count += 1 + int'(atomic_event.second);
-    end else if (atomic_event.valid && atomic_event.second) begin
-      corrected_count += $countones(bank_corrected[{correct_stage.pair[BankW-2:0], 1'b0}+:2]);
-    end
+    corrected_count = int'(read_corrected) + $countones(atomic_corrected);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -728,8 +727,8 @@ module imd_target
       .rsp_flit_o    (rsp_flit_o)
   );
 
-  // The bulk head has no response slot, only the bulk head retires copies, and a second faulty
-  // word is counted before the event is chosen
+  // The bulk head has no response slot, only the bulk head retires copies, a second faulty word
+  // is counted before the event is chosen, and the atomic pipeline counts its own corrections
   logic unused_queue_outputs;
   assign unused_queue_outputs = ^{flit_slot_head[BulkQueue], flit_read_valid[BulkQueue],
                                   flit_read_words[BulkQueue], flit_group[BulkQueue],
@@ -737,7 +736,8 @@ module imd_target
                                   flit_bulk[OwnQueue], flit_source[BulkQueue],
                                   flit_source[OwnQueue], flit_pending_ops[OrderedQueue],
                                   flit_pending_ops[OwnQueue], node_cfg_i.rank, node_cfg_i.size,
-                                  node_cfg_i.warps, node_cfg_i.rank_map, chosen_event.second};
+                                  node_cfg_i.warps, node_cfg_i.rank_map, chosen_event.second,
+                                  bank_corrected};
 
   assign idle_o = init_done && ingress_empty
                   && flit_busy == '0 && !warp_busy && source_empty == '1 && lrsp_empty
@@ -763,7 +763,10 @@ module imd_target
                            && RowW'(correct_stage.pair >> (BankW - 1)) == bank_row[bank])
                          && !(execute_stage.valid && execute_stage.words[bank%2]
                               && int'(execute_stage.pair[BankW-2:0]) == bank / 2
-                              && RowW'(execute_stage.pair >> (BankW - 1)) == bank_row[bank]));
+                              && RowW'(execute_stage.pair >> (BankW - 1)) == bank_row[bank])
+                         && !(round_stage.valid && round_stage.words[bank%2]
+                              && int'(round_stage.pair[BankW-2:0]) == bank / 2
+                              && RowW'(round_stage.pair >> (BankW - 1)) == bank_row[bank]));
     no_plain_write_on_write_back_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      wb_banks[bank] && init_done |-> bank_write[bank]

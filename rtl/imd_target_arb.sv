@@ -74,6 +74,11 @@ module imd_target_arb
     end
   end
 
+  // A result in the round stage is final when the next operation reads it, and the write-back
+  // register's banks are reserved in its own cycle
+  logic unused_stage_write;
+  assign unused_stage_write = correct_stage_i.write ^ execute_stage_i.write;
+
   // Keep an operation back while a result it needs is not final
   always_comb begin
     for (int source = 0; source < Sources; source++) begin

@@ -44,6 +44,7 @@ module imd_target_flit
     // Words the atomic pipeline has read and not yet written
     input  astage_t                                   correct_stage_i,
     input  astage_t                                   execute_stage_i,
+    input  astage_t                                   round_stage_i,
     // Read return and retirement
     output logic                                      read_valid_o,
     output logic         [  FlitWords-1:0]            read_words_o,
@@ -296,7 +297,8 @@ module imd_target_flit
 
   // The hold does not depend on the kind of operation
   logic unused_stage_fp;
-  assign unused_stage_fp = correct_stage_i.fp ^ execute_stage_i.fp;
+  assign unused_stage_fp = ^{correct_stage_i.fp, correct_stage_i.write, execute_stage_i.fp,
+                             execute_stage_i.write, round_stage_i.fp, round_stage_i.write};
 
   // Hold words that an operation ahead has read and not yet written, or not yet read
   always_comb begin
@@ -308,6 +310,7 @@ module imd_target_flit
           (correct_stage_i.valid && correct_stage_i.pair == pair && correct_stage_i.words[word%2])
           || (execute_stage_i.valid && execute_stage_i.pair == pair
               && execute_stage_i.words[word%2])
+          || (round_stage_i.valid && round_stage_i.pair == pair && round_stage_i.words[word%2])
           || update_held[word];
     end
   end

@@ -74,6 +74,7 @@ package imd_target_pkg;
     logic             fp;
     logic [PairW-1:0] pair;
     logic [1:0]       words;
+    logic             write;
   } astage_t;
 
   // Response header fixed when a flit is loaded

@@ -36,6 +36,7 @@ module imd_target_warp
     // Words the atomic pipeline has read and not yet written
     input  astage_t                           correct_stage_i,
     input  astage_t                           execute_stage_i,
+    input  astage_t                           round_stage_i,
     // Read return and retirement
     output logic       [Lanes-1:0]            read_lanes_o,
     output logic       [Lanes-1:0][BankW-1:0] lane_banks_o,
@@ -146,7 +147,8 @@ module imd_target_warp
 
   // The hold does not depend on the kind of operation
   logic unused_stage_fp;
-  assign unused_stage_fp = correct_stage_i.fp ^ execute_stage_i.fp;
+  assign unused_stage_fp = ^{correct_stage_i.fp, correct_stage_i.write, execute_stage_i.fp,
+                             execute_stage_i.write, round_stage_i.fp, round_stage_i.write};
 
   // Hold lanes whose word an operation ahead has read and not yet written
   always_comb begin
@@ -158,7 +160,9 @@ module imd_target_warp
       held[lane] = (correct_stage_i.valid && correct_stage_i.pair == pair
                     && correct_stage_i.words[half])
                    || (execute_stage_i.valid && execute_stage_i.pair == pair
-                       && execute_stage_i.words[half]);
+                       && execute_stage_i.words[half])
+                   || (round_stage_i.valid && round_stage_i.pair == pair
+                       && round_stage_i.words[half]);
     end
   end
 

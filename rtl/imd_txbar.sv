@@ -37,37 +37,40 @@ module imd_txbar
   localparam int unsigned Barriers = Cfg.smem_kib * 1024 / 8;
 
   // Wait head
-  logic                                head_valid;
-  logic       [  WarpW-1:0]            head_warp;
-  logic                                head_phase;
-  logic       [  PairW-1:0]            head_pair;
-  status_e                             head_status;
-  status_e                             load_status;
+  logic                           head_valid;
+  logic    [WarpW-1:0]            head_warp;
+  logic                           head_phase;
+  logic    [PairW-1:0]            head_pair;
+  logic    [  SmW-1:0]            head_sm;
+  status_e                        head_status;
+  logic                           head_granted;
+  status_e                        load_status;
 
   // Waiter table, one entry per warp
-  logic       [  Warps-1:0]            parked;
-  logic       [  Warps-1:0][PairW-1:0] parked_pair;
-  logic       [  Warps-1:0]            ready;
-  status_e    [  Warps-1:0]            ready_status;
-  logic       [  Warps-1:0]            park;
-  logic       [  Warps-1:0]            wake;
-  logic       [  Warps-1:0]            finish;
-  status_e    [  Warps-1:0]            finish_status;
+  logic    [Warps-1:0]            parked;
+  logic    [Warps-1:0][PairW-1:0] parked_pair;
+  logic    [Warps-1:0]            ready;
+  status_e [Warps-1:0]            ready_status;
+  logic    [Warps-1:0]            park;
+  logic    [Warps-1:0]            wake;
+  logic    [Warps-1:0]            finish;
+  status_e [Warps-1:0]            finish_status;
+  logic    [Warps-1:0]            started;
 
   // Flip or poison seen at write-back, matched against the table one cycle later
-  logic                                event_valid;
-  logic       [  PairW-1:0]            event_pair;
-  logic                                event_poison;
-  logic                                barrier_done;
+  logic                           event_valid;
+  logic    [PairW-1:0]            event_pair;
+  logic                           event_poison;
+  logic                           barrier_done;
 
   // Completion beat
-  logic                                beat_valid;
-  logic       [  Warps-1:0]            beat_mask;
-  logic       [  WarpW-1:0]            beat_warp;
-  status_e                             beat_status;
-  logic                                beat_load;
-  logic       [  WarpW-1:0]            first_ready;
-  logic       [  Warps-1:0]            beat_pick;
+  logic                           beat_valid;
+  logic    [Warps-1:0]            beat_mask;
+  logic    [WarpW-1:0]            beat_warp;
+  status_e                        beat_status;
+  logic                           beat_load;
+  logic    [WarpW-1:0]            first_ready;
+  logic    [Warps-1:0]            beat_pick;
 
   // Check the offset like an 8-byte lane
   always_comb begin
@@ -81,9 +84,11 @@ module imd_txbar
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_valid <= 1'b0;
+      head_valid   <= 1'b0;
+      head_granted <= 1'b0;
     end else begin
-      head_valid <= load_i || (head_valid && !retire_o);
+      head_valid   <= load_i || (head_valid && !retire_o);
+      head_granted <= !load_i && head_valid && !retire_o && (head_granted || op_grant_i);
     end
   end
 
@@ -92,13 +97,15 @@ module imd_txbar
       head_warp   <= cmd_i.warp;
       head_phase  <= cmd_i.phase;
       head_pair   <= PairW'(cmd_i.addr[OffsetW-1:3]);
+      head_sm     <= node_id_i;
       head_status <= load_status;
     end
   end
 
-  // Read the barrier, or finish a refused wait at once
-  assign op_valid_o = head_valid && head_status == StOk;
-  assign retire_o = head_valid && (head_status != StOk || op_grant_i);
+  // Read the barrier, or finish a refused wait at once. The wait retires in the cycle after its
+  // grant, so that no input reaches retire_o in the same cycle.
+  assign op_valid_o = head_valid && head_status == StOk && !head_granted;
+  assign retire_o = head_valid && (head_status != StOk || head_granted);
   assign busy_o = head_valid;
 
   always_comb begin
@@ -110,7 +117,7 @@ module imd_txbar
     op_o.words      = 2'b11;
     op_o.operand[0] = head_phase;
     op_o.source     = SrcLocal;
-    op_o.sm         = node_id_i;
+    op_o.sm         = head_sm;
     op_o.warp       = head_warp;
   end
 
@@ -164,6 +171,15 @@ module imd_txbar
     end else begin
       parked <= (parked & ~wake) | park;
       ready  <= (ready & ~(beat_load ? beat_pick : '0)) | finish;
+    end
+  end
+
+  // Register the park pulse, so that no write-back reaches wait_start_o in its own cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= '0;
+    end else begin
+      started <= park;
     end
   end
 
@@ -223,7 +239,7 @@ module imd_txbar
 
   assign done_valid_o = beat_valid;
   assign wait_busy_o = parked;
-  assign wait_start_o = park;
+  assign wait_start_o = started;
   assign idle_o = !head_valid && !event_valid && ready == '0 && !beat_valid;
 
   // The wait reads only the phase of the old value
@@ -234,6 +250,8 @@ module imd_txbar
                                 cmd_i.source_offset, cmd_i.bytes, cmd_i.addr[AddrW-1:OffsetW]};
 
 `ifndef SYNTHESIS
+  offer_until_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n) op_grant_i |-> op_valid_o);
   load_when_free_a :
   assert property (@(posedge clk) disable iff (!rst_n) load_i |-> !head_valid || retire_o);
   one_wait_per_warp_a :
@@ -243,7 +261,9 @@ module imd_txbar
   assert property (@(posedge clk) disable iff (!rst_n) (wake & ~parked) == '0);
   beat_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o));
+                   done_valid_o && !done_ready_i |=> done_valid_o && $stable(
+      done_o
+  ));
   beat_not_empty_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    done_valid_o |-> done_o.warp_mask[done_o.warp]);

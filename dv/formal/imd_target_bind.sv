@@ -25,11 +25,15 @@ bind imd_slot_ring imd_slot_ring_check #(
     .empty_o      (empty_o)
 );
 
-// Expect the barrier unit idle until its first wait or write-back after reset
+// Expect the barrier unit idle until its first wait or write-back after reset, and one grant per
+// offered wait
 bind imd_txbar imd_txbar_check u_txbar_check (
     .clk         (clk),
     .rst_n       (rst_n),
     .load_i      (load_i),
     .done_valid_i(done_valid_i),
+    .op_valid_o  (op_valid_o),
+    .op_grant_i  (op_grant_i),
+    .retire_o    (retire_o),
     .idle_o      (idle_o)
 );

@@ -1,10 +1,13 @@
-// Transaction-barrier reset properties
+// Transaction-barrier reset and offer properties
 
 module imd_txbar_check (
     input logic clk,
     input logic rst_n,
     input logic load_i,
     input logic done_valid_i,
+    input logic op_valid_o,
+    input logic op_grant_i,
+    input logic retire_o,
     input logic idle_o
 );
 
@@ -22,6 +25,8 @@ module imd_txbar_check (
 `ifndef FORMAL
   idle_after_reset_a :
   assert property (@(posedge clk) disable iff (!rst_n) !worked_q |-> idle_o);
+  retire_after_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n) op_grant_i |=> retire_o && !op_valid_o);
 `endif
 
 endmodule

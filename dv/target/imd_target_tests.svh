@@ -2154,6 +2154,53 @@ task automatic test_local_write_done();
   end_test();
 endtask
 
+// An atomic followed by plain writes on its bank in every following cycle
+localparam int WriteBackBase = 1400;
+
+task automatic test_pipe_write_back_bank();
+  int stride;
+  begin_test("pipe_write_back_bank");
+  start_traffic();
+  net_gap_percent = 0;
+  stride = Banks / FlitWords;
+  for (int round = 0; round < 4; round++) begin
+    int        tag;
+    int        sector;
+    int        word;
+    int        add_entry;
+    stream_e   stream;
+    sector = WriteBackBase + round;
+    word   = sector * FlitWords + (round * 3) % FlitWords;
+    stream = (round % 2 == 0) ? StreamOrdered : StreamOwn;
+    set_word(word, 32'h0000_2000 + 32'(round));
+    clear_probes();
+    watch_word = word;
+    atomic(stream, stream == StreamOrdered ? remote_source() : NodeId, sector, AmoAdd, 1'b0,
+           8'(1 << (word % FlitWords)), word_data(word, 32'd9), 1'b0, tag);
+    // Write every bank of the sector in other rows, one flit per cycle behind the add
+    for (int row = 1; row <= 8; row++) begin
+      store(StreamOrdered, remote_source(), sector + row * stride, '1, random_data());
+    end
+    drain();
+    add_entry = entry_cycle(word, 0);
+    $display("  round %0d: add entered @%0d from the %s queue, %0d write(s) of its word",
+             round, add_entry, stream.name(), watch_writes);
+    if (add_entry < 0) begin
+      fail("the add never entered the atomic pipeline");
+    end
+    if (watch_writes != 1) begin
+      fail($sformatf("the add's word took %0d bank writes, expected one", watch_writes));
+    end
+    watch_word = -1;
+    local_check_words(word, 1);
+    for (int row = 1; row <= 8; row++) begin
+      local_check_words((sector + row * stride) * FlitWords, FlitWords);
+    end
+    drain();
+  end
+  end_test();
+endtask
+
 // One process per test, run in list order, so that the tests do not all inline into one
 // function of the C++ model, which took the compiler most of an hour
 `define IMD_TARGET_TEST(index, name) \
@@ -2202,5 +2249,6 @@ endtask
 `IMD_TARGET_TEST(29, test_local_write_done)
 `IMD_TARGET_TEST(30, test_reset_mid_traffic)
 `IMD_TARGET_TEST(31, test_txbar_bulk_rate)
+`IMD_TARGET_TEST(32, test_pipe_write_back_bank)
 
-localparam int TargetTests = 32;
+localparam int TargetTests = 33;
