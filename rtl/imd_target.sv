@@ -202,6 +202,7 @@ module imd_target
   logic                                                                core_idle;
   astage_t                                                             correct_stage;
   astage_t                                                             execute_stage;
+  astage_t                                                             round_stage;
   logic                                                                wb_valid;
   logic         [               PairW-1:0]                             wb_pair;
   logic         [                     1:0]                             wb_words;
@@ -209,6 +210,7 @@ module imd_target
   logic                                                                done_valid;
   adone_t                                                              done;
   err_event_t                                                          atomic_event;
+  logic         [                     1:0]                             atomic_corrected;
   logic                                                                atomic_idle;
 
   // Bank port registers and the macro inputs they drive with the write-back
@@ -324,6 +326,7 @@ module imd_target
         .enter_stage_i(enter_stage),
         .correct_stage_i(correct_stage),
         .execute_stage_i(execute_stage),
+        .round_stage_i(round_stage),
         .read_valid_o(flit_read_valid[source]),
         .read_words_o(flit_read_words[source]),
         .group_o(flit_group[source]),
@@ -423,6 +426,7 @@ module imd_target
       .enter_stage_i(enter_stage),
       .correct_stage_i(correct_stage),
       .execute_stage_i(execute_stage),
+      .round_stage_i(round_stage),
       .read_lanes_o(warp_read_lanes),
       .lane_banks_o(warp_lane_banks),
       .read_slot_o(warp_read_slot),
@@ -557,7 +561,7 @@ module imd_target
       .remote_demand_i(flit_demand[OrderedQueue] || flit_demand[BulkQueue]),
       .enter_stage_i(enter_stage),
       .correct_stage_i(correct_stage),
-      .wb_next_i(execute_stage),
+      .wb_next_i(round_stage),
       .op_valid_i(op_valid),
       .op_i(op_offer),
       .op_grant_o(op_grant),
@@ -587,6 +591,7 @@ module imd_target
       .read_code_i(bank_rdata),
       .correct_stage_o(correct_stage),
       .execute_stage_o(execute_stage),
+      .round_stage_o(round_stage),
       .wb_valid_o(wb_valid),
       .wb_pair_o(wb_pair),
       .wb_words_o(wb_words),
@@ -594,6 +599,7 @@ module imd_target
       .done_valid_o(done_valid),
       .done_o(done),
       .ecc_event_o(atomic_event),
+      .ecc_corrected_o(atomic_corrected),
       .idle_o(atomic_idle)
   );
 
@@ -634,9 +640,8 @@ module imd_target
       .read_corrected_i(read_corrected_event),
       .read_errors_i(read_errors),
       .read_corrected_count_i(read_corrected),
-      .bank_corrected_i(bank_corrected),
       .atomic_event_i(atomic_event),
-      .correct_group_i(correct_stage.pair[BankW-2:0]),
+      .atomic_corrected_i(atomic_corrected),
       .flit_reject_i(flit_reject),
       .warp_reject_i(warp_reject),
       .err_o(err_o),
@@ -696,8 +701,8 @@ module imd_target
       .empty_o       (merge_empty)
   );
 
-  // The bulk head has no response slot, only the bulk head retires copies, and a second faulty
-  // word is counted before the event is chosen
+  // The bulk head has no response slot, only the bulk head retires copies, a second faulty word
+  // is counted before the event is chosen, and the atomic pipeline counts its own corrections
   logic unused_queue_outputs;
   assign unused_queue_outputs = ^{flit_slot_head[BulkQueue], flit_read_valid[BulkQueue],
                                   flit_read_words[BulkQueue], flit_group[BulkQueue],
@@ -706,7 +711,7 @@ module imd_target
                                   flit_source[OwnQueue], flit_pending_ops[OrderedQueue],
                                   flit_pending_ops[OwnQueue], node_cfg_i.rank, node_cfg_i.size,
                                   node_cfg_i.warps, node_cfg_i.rank_map, flit_read_slot[BulkQueue],
-                                  flit_written[OrderedQueue], flit_written[OwnQueue]};
+                                  flit_written[OrderedQueue], flit_written[OwnQueue], bank_corrected};
 
   assign idle_o = init_done && ingress_empty
                   && flit_busy == '0 && !warp_busy && source_empty == '1 && lrsp_empty
@@ -732,7 +737,10 @@ module imd_target
                            && RowW'(correct_stage.pair >> (BankW - 1)) == bank_row[bank])
                          && !(execute_stage.valid && execute_stage.words[bank%2]
                               && int'(execute_stage.pair[BankW-2:0]) == bank / 2
-                              && RowW'(execute_stage.pair >> (BankW - 1)) == bank_row[bank]));
+                              && RowW'(execute_stage.pair >> (BankW - 1)) == bank_row[bank])
+                         && !(round_stage.valid && round_stage.words[bank%2]
+                              && int'(round_stage.pair[BankW-2:0]) == bank / 2
+                              && RowW'(round_stage.pair >> (BankW - 1)) == bank_row[bank]));
     no_plain_write_on_write_back_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      wb_banks[bank] && init_done |-> bank_write[bank]

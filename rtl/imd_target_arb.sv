@@ -70,11 +70,11 @@ module imd_target_arb
   int signed                  entitlement;
   int signed                  deficit_sum;
 
-  // Reserve the banks written back next cycle, whether or not the operation writes
+  // Reserve the banks the write-back register writes next cycle
   always_comb begin
     wb_banks = '0;
     for (int word = 0; word < 2; word++) begin
-      wb_banks[{wb_next_i.pair[BankW-2:0], 1'(word)}] = wb_next_i.valid && wb_next_i.words[word];
+      wb_banks[{wb_next_i.pair[BankW-2:0], 1'(word)}] = wb_next_i.write && wb_next_i.words[word];
     end
   end
 
@@ -127,7 +127,7 @@ module imd_target_arb
   assign op_local  = picked[SrcOwn] || picked[SrcLocal];
 
   // An operation may share a bank with the write-back of the same word and take its value, which
-  // the pipeline keeps whether or not it was written
+  // the pipeline keeps whether or not it is written
   always_comb begin
     op_banks  = '0;
     piggyback = '0;
@@ -246,9 +246,10 @@ module imd_target_arb
     end
   end
 
-  // A write-back reserves its banks whatever its kind
-  logic unused_wb_fp;
-  assign unused_wb_fp = wb_next_i.fp;
+  // A write-back reserves its banks whatever its kind, and only the round stage says whether it
+  // writes
+  logic unused_stage_bits;
+  assign unused_stage_bits = wb_next_i.fp ^ enter_stage_i.write ^ correct_stage_i.write;
 
   // Ignore credit left from a higher share once the share is 0
   assign remote_first = remote_owed && remote_share_i != '0;

@@ -52,9 +52,8 @@ module imd_target_core
     input  err_event_t                                  read_corrected_i,
     input  logic        [    ErrorsW-1:0]               read_errors_i,
     input  logic        [    ErrorsW-1:0]               read_corrected_count_i,
-    input  logic        [      Banks-1:0]               bank_corrected_i,
     input  err_event_t                                  atomic_event_i,
-    input  logic        [    BankW-2:0]                 correct_group_i,
+    input  logic        [          1:0]                 atomic_corrected_i,
     input  err_event_t  [          Heads-1:0]           flit_reject_i,
     input  err_event_t                                  warp_reject_i,
     output err_report_t                                 err_o,
@@ -278,16 +277,9 @@ module imd_target_core
         int'(flit_reject_i[Local].valid) + int'(warp_reject_i.valid);
   end
 
-  // Count the corrected words of the cycle. An uncorrectable atomic event with a second faulty
-  // word does not say whether that word was corrected, so the decoder flags of its two banks are
-  // read instead, because both words came from memory.
+  // Count the corrected words of the cycle
   always_comb begin
-    corrected_count = int'(read_corrected_count_i);
-    if (atomic_event_i.valid && atomic_event_i.kind == ErrCorrected) begin
-      corrected_count += 1 + int'(atomic_event_i.second);
-    end else if (atomic_event_i.valid && atomic_event_i.second) begin
-      corrected_count += $countones(bank_corrected_i[{correct_group_i, 1'b0}+:2]);
-    end
+    corrected_count = int'(read_corrected_count_i) + $countones(atomic_corrected_i);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

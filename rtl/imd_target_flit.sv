@@ -14,7 +14,7 @@ module imd_target_flit
     localparam int unsigned RowW = WordOffsetW - BankW,
     localparam int unsigned CodeW = bank_word_bits(Cfg),
     localparam int unsigned OpSources = 5,
-    localparam int unsigned Holders = OpSources + 3
+    localparam int unsigned Holders = OpSources + 4
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -49,6 +49,7 @@ module imd_target_flit
     input  astage_t                                   enter_stage_i,
     input  astage_t                                   correct_stage_i,
     input  astage_t                                   execute_stage_i,
+    input  astage_t                                   round_stage_i,
     // Reads in the cycle the banks are read, and retirement
     output logic                                      read_valid_o,
     output logic         [  FlitWords-1:0]            read_words_o,
@@ -393,11 +394,12 @@ module imd_target_flit
   always_comb begin
     unused_stage_fp = 1'b0;
     for (int index = 0; index < Holders; index++) begin
-      unused_stage_fp = unused_stage_fp ^ holders[index].fp;
+      unused_stage_fp = unused_stage_fp ^ holders[index].fp ^ holders[index].write;
     end
   end
 
-  assign holders = {execute_stage_i, correct_stage_i, enter_stage_i, op_hold_i};
+  assign holders = {round_stage_i, execute_stage_i, correct_stage_i, enter_stage_i,
+                    op_hold_i};
 
   // Hold words that an operation offered or in the pipeline will write, from registers only: the
   // offers of every operation source, the operation reading its banks and the stages ahead

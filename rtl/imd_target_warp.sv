@@ -13,7 +13,7 @@ module imd_target_warp
     localparam int unsigned RowW = WordOffsetW - BankW,
     localparam int unsigned CodeW = bank_word_bits(Cfg),
     localparam int unsigned OpSources = 5,
-    localparam int unsigned Holders = OpSources + 3
+    localparam int unsigned Holders = OpSources + 4
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -41,6 +41,7 @@ module imd_target_warp
     input  astage_t                           enter_stage_i,
     input  astage_t                           correct_stage_i,
     input  astage_t                           execute_stage_i,
+    input  astage_t                           round_stage_i,
     // Reads in the cycle the banks are read, and retirement
     output logic       [Lanes-1:0]            read_lanes_o,
     output logic       [Lanes-1:0][BankW-1:0] lane_banks_o,
@@ -178,13 +179,14 @@ module imd_target_warp
   assign reject_o = range_event;
 
   // The hold does not depend on the kind of operation
-  assign holders = {execute_stage_i, correct_stage_i, enter_stage_i, op_hold_i};
+  assign holders = {round_stage_i, execute_stage_i, correct_stage_i, enter_stage_i,
+                    op_hold_i};
 
   logic unused_stage_fp;
   always_comb begin
     unused_stage_fp = 1'b0;
     for (int index = 0; index < Holders; index++) begin
-      unused_stage_fp = unused_stage_fp ^ holders[index].fp;
+      unused_stage_fp = unused_stage_fp ^ holders[index].fp ^ holders[index].write;
     end
   end
 
