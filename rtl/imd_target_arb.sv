@@ -50,7 +50,7 @@ module imd_target_arb
   logic signed [DeficitW-1:0] deficit_next;
   logic                       remote_owed;
   logic                       charge_demand;
-  logic        [         5:0] charge_banks;
+
   logic                       bulk_first;
   logic        [         1:0] last_source;
 
@@ -62,6 +62,9 @@ module imd_target_arb
   logic                       op_local;
   logic                       remote_first;
   banks_t                     wb_banks;
+  banks_t     [  Sources-1:0] source_banks;
+  banks_t     [  Sources-1:0] source_piggyback;
+  banks_t                     charge_mask;
   banks_t                     op_banks;
   banks_t                     piggyback;
   logic                       op_granted;
@@ -126,17 +129,28 @@ module imd_target_arb
   assign op_remote = picked[SrcOrdered] || picked[SrcBulk];
   assign op_local  = picked[SrcOwn] || picked[SrcLocal];
 
-  // An operation may share a bank with the write-back of the same word and take its value, which
-  // the pipeline keeps whether or not it is written
+  // Decode every source's banks beside the pick, so the pick only selects them. An operation may
+  // share a bank with the write-back of the same word and take its value, which the pipeline
+  // keeps whether or not it is written.
+  always_comb begin
+    for (int source = 0; source < Sources; source++) begin
+      source_banks[source]     = '0;
+      source_piggyback[source] = '0;
+      for (int word = 0; word < 2; word++) begin
+        source_banks[source][{op_i[source].pair[BankW-2:0], 1'(word)}] = op_i[source].words[word];
+        source_piggyback[source][{op_i[source].pair[BankW-2:0], 1'(word)}] =
+            op_i[source].words[word] && wb_next_i.valid && wb_next_i.words[word]
+            && wb_next_i.pair == op_i[source].pair;
+      end
+    end
+  end
+
   always_comb begin
     op_banks  = '0;
     piggyback = '0;
-    for (int word = 0; word < 2; word++) begin
-      op_banks[{op.pair[BankW-2:0], 1'(word)}] = (picked != '0) && op.words[word];
-      piggyback[{
-        op.pair[BankW-2:0], 1'(word)
-      }] = (picked != '0) && op.words[word] && wb_next_i.valid && wb_next_i.words[word] &&
-          wb_next_i.pair == op.pair;
+    for (int source = 0; source < Sources; source++) begin
+      op_banks  = op_banks | (picked[source] ? source_banks[source] : '0);
+      piggyback = piggyback | (picked[source] ? source_piggyback[source] : '0);
     end
   end
 
@@ -208,9 +222,8 @@ module imd_target_arb
     int unsigned share;
     share = (int'(remote_share_i) > ShareMax) ? ShareMax : int'(remote_share_i);
     entitlement = int'(share * Banks) + ((share != 0) ? 1 : 0);
-    remote_banks = 6'($countones(plain_grant_o[Ordered] | plain_grant_o[Bulk])) +
-        ((op_granted && op_remote) ? 6'($countones(op_banks)) : 6'd0);
-    deficit_sum = int'(deficit) + entitlement - 16 * int'(charge_banks);
+    remote_banks = 6'($countones(charge_mask));
+    deficit_sum = int'(deficit) + entitlement - 16 * int'(remote_banks);
     if (!charge_demand) begin
       deficit_next = deficit;
     end else if (deficit_sum > CreditLimit) begin
@@ -227,13 +240,14 @@ module imd_target_arb
       deficit       <= '0;
       remote_owed   <= 1'b0;
       charge_demand <= 1'b0;
-      charge_banks  <= '0;
+      charge_mask   <= '0;
       bulk_first    <= 1'b0;
       last_source   <= '0;
     end else begin
       bulk_first    <= !bulk_first;
       charge_demand <= remote_demand_i;
-      charge_banks  <= remote_banks;
+      charge_mask   <= plain_grant_o[Ordered] | plain_grant_o[Bulk]
+                       | ((op_granted && op_remote) ? op_banks : '0);
       deficit       <= deficit_next;
       remote_owed   <= deficit_next > 0;
       if (op_granted && !picked[SrcScrub]) begin

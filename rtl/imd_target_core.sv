@@ -85,6 +85,7 @@ module imd_target_core
   logic                                inject_taken;
 
   // Scrubs
+  logic        [     SmW-1:0]          scrub_sm;
   logic                                scrub_ready;
   logic        [WordOffsetW-1:0]       scrub_word;
   logic        [$clog2(ScrubDepth+1)-1:0] scrub_count;
@@ -240,6 +241,15 @@ module imd_target_core
       .count_o(scrub_count)
   );
 
+  // Register the node id for the scrub offer, so no input reaches an output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_sm <= '0;
+    end else begin
+      scrub_sm <= node_id_i;
+    end
+  end
+
   always_comb begin
     scrub_op_o        = '0;
     scrub_op_o.kind   = AopScrub;
@@ -247,7 +257,7 @@ module imd_target_core
     scrub_op_o.pair   = PairW'(scrub_word >> 1);
     scrub_op_o.words  = scrub_word[0] ? 2'b10 : 2'b01;
     scrub_op_o.source = SrcScrub;
-    scrub_op_o.sm     = node_id_i;
+    scrub_op_o.sm     = scrub_sm;
   end
 
   // Report one error per cycle, the most severe first
