@@ -101,11 +101,10 @@ next entry starts only when the current one has retired.
 
 Each queue is served in order from its head. A head retires in the cycle
 in which its last word is granted, and the next entry moves up in the
-same cycle. A flit is offered from the cycle after it moves up, so a flit
-head that is granted at once takes one cycle and each flit queue serves
-one flit per cycle. A warp is decoded as it moves up and offered from the
-second cycle after, so a warp that is granted in one wave takes two
-cycles. A flit head reserves its response slot as it moves up, so the
+same cycle. An entry is offered from the cycle after it moves up, so a
+head that is granted at once takes one cycle, each flit queue serves one
+flit per cycle and back-to-back local warps of one wave take one cycle
+each. A flit head reserves its response slot as it moves up, so the
 bank pipeline never waits for the response network. A bulk flit that is
 the last of its copy reserves space for the copy's acknowledgment in the
 same way. The response modules learn of a retirement one cycle later,
@@ -344,7 +343,8 @@ warps, whose lanes are 32-bit accesses granted bank by bank.
 
 *Waves.* A local warp is served in waves. Every bank offers one pending
 lane that uses it, and keeps the next eligible lane beside it, so a grant
-only selects between the two. A bank moves on to the next lane when its
+only selects between the two. The first lanes of a warp are picked from
+its decode as it moves up. A bank moves on to the next lane when its
 lane is granted, when its lane becomes held, or when it offers none. The
 lanes that access one word are served by one access, led by the lowest of
 them, so a warp whose lanes all use one word takes one wave. For a read,
@@ -895,12 +895,12 @@ offered.
      - 16 banks
    * - Remote share 2/16, lowest window
      - 12.5 %
-     - 25.0 %
-     - 50.0 %
+     - 12.7 %
+     - 16.6 %
    * - Remote share 4/16, lowest window
      - 25.0 %
      - 25.0 %
-     - 50.0 %
+     - 25.3 %
    * - Remote share 8/16, lowest window
      - 50.0 %, or every remote word offered
      - 25.0 % (one flit per cycle)
@@ -920,12 +920,12 @@ offered.
      - 2 cycles
    * - Local read warp, one lane per bank, request to response
      - one wave
-     - 8 cycles
-     - 9 cycles (two waves)
+     - 7 cycles
+     - 8 cycles (two waves)
    * - Local read warp, 32 lanes on one bank, request to response
      - 32 waves
-     - 39 cycles
-     - 39 cycles
+     - 38 cycles
+     - 38 cycles
    * - 64 bulk flits counted into a barrier on the banks of each
        packet's first flit, first flit to acknowledgment, against the
        same flits uncounted (70 cycles)
@@ -933,11 +933,8 @@ offered.
      - 75 cycles (93.3 %)
      - 75 cycles (93.3 %)
 
-A local warp is offered from the second cycle after it moves up, so
-saturating local warps use the banks every other cycle, and remote traffic
-gets one flit per cycle at every share. The bank stage adds one cycle to
-every access and the registered local response crossbar one more to a
-local read.
+The bank stage adds one cycle to every access and the registered local
+response crossbar one more to a local read.
 
 Synthesis
 =========
@@ -976,99 +973,48 @@ so a path that crosses modules (a head's bank request through the arbiter
 to a bank port, for example) is optimized in pieces. OpenSTA times the
 whole netlist, so its report covers those paths.
 
-With these settings the target maps to 322,637 cells, 22,344 flops and
-2,555,904 RAM bits in 32 bank macros (``make synth-target``). The table
-gives each submodule with its own children, and the worst slack of
-the paths that end in it.
+The whole target of this design has not been synthesized yet
+(``make synth-target`` takes about an hour). Its parts were synthesized
+alone at the default build with ``make synth-target_arb``,
+``make synth-target_core``, ``make synth-target_flit_ordered``,
+``make synth-target_banks`` and ``make synth-target_warp``, and timed
+with the boundary budgets of ``syn/imd.sdc``. The worst path of each is a
+path from an input to an output or from a flop to an output, so the
+budget of the part decides it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 10 12 12 22
+   :widths: 24 12 14 50
 
-   * - Instance
+   * - Part
      - Cells
-     - Flops
-     - RAM bits
-     - Worst setup slack (ps)
-     - Worst endpoint
-   * - ``u_warp`` (head, load decode, 32 bank picks)
-     - 101,950
-     - 1,946
-     - 0
-     - -2,374
-     - ``u_warp/pending[26]``
-   * - ``u_lrsp``
-     - 80,213
-     - 4,055
-     - 0
-     - -2,474
-     - ``u_lrsp/u_ring.retired[2]``
-   * - ``u_ingress``
-     - 48,946
-     - 9,264
-     - 0
-     - -2,396
-     - ``u_ingress/u_local_queue.count_o[0]``
-   * - ``u_banks``
-     - 13,499
-     - 525
-     - 2,555,904
-     - -2,828
-     - ``wd_in[1]`` of the bank 16 macro
-   * - ``u_atomic``
-     - 12,010
-     - 854
-     - 0
-     - -1,555
-     - ``u_atomic/correct_fp``
-   * - ``g_rsp[0].g_slots.u_slots`` (ordered)
-     - 11,142
-     - 1,328
-     - 0
-     - -2,273
-     - ``data[912]``
-   * - ``g_rsp[2].g_slots.u_slots`` (own-rank)
-     - 10,375
-     - 1,328
-     - 0
-     - -2,586
-     - ``data[1020]``
-   * - ``u_txbar``
-     - 8,999
-     - 1,395
-     - 0
-     - -2,229
-     - ``u_txbar/head_warp[0]``
-   * - ``g_flit[0..2].u_head`` (each)
-     - 5,491 to 5,553
-     - 378 to 381
-     - 0
-     - -1,981 to -2,300
-     - ``head_plain``, ``head_bytes``, ``head_ops``
-   * - ``u_arb``
-     - 4,420
-     - 19
-     - 0
-     - -2,675
-     - ``u_arb/deficit[7]``
-   * - ``g_rsp[1].g_acks.u_bulk``
-     - 3,032
-     - 412
-     - 0
-     - -2,024
-     - ``copy_status[122]``
-   * - ``u_merge``
-     - 754
-     - 7
-     - 0
-     - +1,209
-     - ``u_merge/u_arb.last_q[2]``
-   * - ``imd_target`` itself (bank ports, scrub queue, error report)
-     - 10,802
-     - 74
-     - 0
-     - +741
-     - ``wait_start_o[18]``
+     - Worst slack (ps)
+     - Worst path
+   * - ``imd_target_warp``
+     - 131,374
+     - -983.6
+     - ``req_i`` through the load decode to ``load_wait_o``
+   * - ``imd_target_banks``
+     - 14,979
+     - -1,226.0
+     - a bank macro through the read decode to ``read_errors_o``
+   * - ``imd_target_core``
+     - 12,090
+     - -208.9
+     - ``node_id_i`` to ``scrub_op_o``
+   * - ``imd_target_flit`` (ordered)
+     - 7,118
+     - -1,037.6
+     - ``queue_flit_i`` through the load decision to ``slot_alloc_o``
+   * - ``imd_target_arb``
+     - 4,929
+     - -1,705.4
+     - ``correct_stage_i`` through the operation pick and the grant
+       chain to ``plain_grant_o``
+
+The core figure is of the version before the scrub offer took a
+registered node id, and the warp figure is of the head before it picked
+the first lanes of a warp from its decode.
 
 The load decode compares each pair of lanes once (496 word compares). The
 leader of each word, the lowest eligible lane of each bank and the lowest
@@ -1241,9 +1187,9 @@ Known limitations
   corrects and reports it again.
 * The local queue serves one entry at a time, so a warp whose lanes lost
   banks to remote traffic leaves the other banks idle in its next wave.
-* A warp is offered from the second cycle after it moves up, because its
-  first lane of each bank is picked from the head registers. Back-to-back
-  local warps of one wave therefore take two cycles each, not one.
+* The first lanes of a warp are picked from its decode in the cycle it
+  moves up, so the load decode and the bank picks form one path into the
+  offer registers.
 * The arbiter reads offer registers of other parts and its grants load
   registers of other parts in the same cycle, so as a part of its own it
   has paths from its inputs to its outputs. The boundary budgets of the

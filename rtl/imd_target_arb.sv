@@ -130,8 +130,8 @@ module imd_target_arb
   assign op_local  = picked[SrcOwn] || picked[SrcLocal];
 
   // Decode every source's banks beside the pick, so the pick only selects them. An operation may
-  // share a bank with the write-back of the same word and take its value, which the pipeline
-  // keeps whether or not it is written.
+  // share a bank with the write-back of the same word and take its value. It shares only a bank
+  // that is written, because an unwritten bank is not reserved and a plain access may take it.
   always_comb begin
     for (int source = 0; source < Sources; source++) begin
       source_banks[source]     = '0;
@@ -139,7 +139,7 @@ module imd_target_arb
       for (int word = 0; word < 2; word++) begin
         source_banks[source][{op_i[source].pair[BankW-2:0], 1'(word)}] = op_i[source].words[word];
         source_piggyback[source][{op_i[source].pair[BankW-2:0], 1'(word)}] =
-            op_i[source].words[word] && wb_next_i.valid && wb_next_i.words[word]
+            op_i[source].words[word] && wb_next_i.write && wb_next_i.words[word]
             && wb_next_i.pair == op_i[source].pair;
       end
     end
@@ -263,7 +263,8 @@ module imd_target_arb
   // A write-back reserves its banks whatever its kind, and only the round stage says whether it
   // writes
   logic unused_stage_bits;
-  assign unused_stage_bits = wb_next_i.fp ^ enter_stage_i.write ^ correct_stage_i.write;
+  assign unused_stage_bits = wb_next_i.valid ^ wb_next_i.fp ^ enter_stage_i.write
+                             ^ correct_stage_i.write;
 
   // Ignore credit left from a higher share once the share is 0
   assign remote_first = remote_owed && remote_share_i != '0;

@@ -90,6 +90,17 @@ module imd_target_warp
   astage_t    [    Holders-1:0]                  holders;
   lanes_t                                        held;
   lanes_t                                        op_held;
+  lanes_t                                        load_held;
+  lanes_t                                        load_op_held;
+  lanes_t                                        pick_plain;
+  lanes_t                                        pick_merge;
+  logic       [      Lanes-1:0][WordOffsetW-1:0] pick_word;
+  logic       [      Lanes-1:0][      CodeW-1:0] pick_code;
+  logic       [      Lanes-1:0][            3:0] pick_byte_en;
+  logic       [      Lanes-1:0][           31:0] pick_data;
+  logic       [      Lanes-1:0][       RowW-1:0] pick_row;
+  logic       [      SlotW-1:0]                  pick_slot;
+  logic       [      Banks-1:0][      Lanes-1:0] pick_offered;
   lanes_t                                        plain_eligible;
   lanes_t                                        merge_eligible;
   logic       [      Banks-1:0][      Lanes-1:0] on_bank;
@@ -101,7 +112,6 @@ module imd_target_warp
   logic                                          merge_switch;
   lanes_t                                        granted;
   lanes_t                                        pending_next;
-  logic       [      Lanes-1:0][       RowW-1:0] head_row;
   aop_t                                          merge_op;
 
   imd_target_warp_load #(
@@ -191,20 +201,34 @@ module imd_target_warp
   end
 
   // Hold plain lanes whose word an operation offered or in the pipeline will write, from
-  // registers only. Merges are operations themselves and wait only for the pipeline.
+  // registers only, for the head and for a warp moving up. Merges are operations themselves and
+  // wait only for the pipeline.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [PairW-1:0] pair;
+      logic [PairW-1:0] load_pair;
       logic             half;
+      logic             load_half;
       pair = PairW'(head_word[lane] >> 1);
       half = head_word[lane][0];
+      load_pair = PairW'(req_i.word[lane] >> 1);
+      load_half = req_i.word[lane][0];
       held[lane] = 1'b0;
       op_held[lane] = 1'b0;
+      load_held[lane] = 1'b0;
+      load_op_held[lane] = 1'b0;
       for (int index = 0; index < Holders; index++) begin
         if (holders[index].valid && holders[index].words[half] && holders[index].pair == pair) begin
           held[lane] = 1'b1;
           if (index >= OpSources) begin
             op_held[lane] = 1'b1;
+          end
+        end
+        if (holders[index].valid && holders[index].words[load_half]
+            && holders[index].pair == load_pair) begin
+          load_held[lane] = 1'b1;
+          if (index >= OpSources) begin
+            load_op_held[lane] = 1'b1;
           end
         end
       end
@@ -215,15 +239,38 @@ module imd_target_warp
   assign plain_eligible = pending & ~held & ~(head_write ? partial : '0);
   assign merge_eligible = pending & ~op_held & (head_write ? partial : '0);
 
+  // A warp moving up is picked from its decode, so it is offered in the next cycle
+  always_comb begin
+    if (load_i) begin
+      pick_plain   = load_pending & ~load_held & ~(req_i.write ? load_partial : '0);
+      pick_merge   = load_pending & ~load_op_held & (req_i.write ? load_partial : '0);
+      pick_word    = req_i.word;
+      pick_code    = merged_code;
+      pick_byte_en = merged_byte_en;
+      pick_data    = merged_data;
+      pick_slot    = slot_index_i;
+      pick_offered = '0;
+    end else begin
+      pick_plain   = plain_eligible;
+      pick_merge   = merge_eligible & ~merge_lane;
+      pick_word    = head_word;
+      pick_code    = head_code;
+      pick_byte_en = head_byte_en;
+      pick_data    = head_data;
+      pick_slot    = head_slot;
+      pick_offered = offer_lane;
+    end
+  end
+
   // Pick each bank's next lane beside the one it offers now
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      head_row[lane] = RowW'(head_word[lane] >> BankW);
+      pick_row[lane] = RowW'(pick_word[lane] >> BankW);
     end
     for (int bank = 0; bank < Banks; bank++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        on_bank[bank][lane] = plain_eligible[lane] && int'(head_word[lane][BankW-1:0]) == bank
-                              && !offer_lane[bank][lane];
+        on_bank[bank][lane] = pick_plain[lane] && int'(pick_word[lane][BankW-1:0]) == bank
+                              && !pick_offered[bank][lane];
       end
     end
   end
@@ -235,21 +282,21 @@ module imd_target_warp
         .clk(clk),
         .rst_n(rst_n),
         .eligible_i(on_bank[bank]),
-        .rows_i(head_row),
-        .codes_i(head_code),
+        .rows_i(pick_row),
+        .codes_i(pick_code),
         .first_o(next_on_bank[bank]),
         .row_o(next_row[bank]),
         .code_o(next_code[bank])
     );
 
     // Move on once the lane is granted, or when the offered lane is held or there is none
-    assign bank_switch[bank] = plain_grant_i[bank] || !offer_valid[bank]
+    assign bank_switch[bank] = load_i || plain_grant_i[bank] || !offer_valid[bank]
                                || (offer_lane[bank] & held) != '0;
   end
 
   // Pick the next merge the same way
-  assign merge_next = lowest_lane(merge_eligible & ~merge_lane);
-  assign merge_switch = op_grant_i || !op_valid_o || (merge_lane & op_held) != '0;
+  assign merge_next = lowest_lane(pick_merge);
+  assign merge_switch = load_i || op_grant_i || !op_valid_o || (merge_lane & op_held) != '0;
 
   always_comb begin
     logic [WordOffsetW-1:0] word;
@@ -259,9 +306,9 @@ module imd_target_warp
     byte_en = '0;
     data    = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      word    = word | (merge_next[lane] ? head_word[lane] : '0);
-      byte_en = byte_en | (merge_next[lane] ? head_byte_en[lane] : '0);
-      data    = data | (merge_next[lane] ? head_data[lane] : '0);
+      word    = word | (merge_next[lane] ? pick_word[lane] : '0);
+      byte_en = byte_en | (merge_next[lane] ? pick_byte_en[lane] : '0);
+      data    = data | (merge_next[lane] ? pick_data[lane] : '0);
     end
     merge_op         = '0;
     merge_op.kind    = AopMerge;
@@ -272,7 +319,7 @@ module imd_target_warp
     merge_op.byte_en = byte_en;
     merge_op.source  = SrcLocal;
     merge_op.sm      = node_id_i;
-    merge_op.slot    = head_slot;
+    merge_op.slot    = pick_slot;
     merge_op.lane    = lane_index(merge_next);
   end
 
@@ -289,14 +336,14 @@ module imd_target_warp
   assign pending_next = pending & ~granted;
   assign retire_o = head_valid && pending_next == '0;
 
-  // A warp moving up is offered from the cycle after, once its lanes are in the head
+  // Offer a warp moving up in the next cycle, and nothing once the head is empty
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_valid <= '0;
       offer_lane  <= '0;
       op_valid_o  <= 1'b0;
       merge_lane  <= '0;
-    end else if (load_i || !head_valid || retire_o) begin
+    end else if (!load_i && (!head_valid || retire_o)) begin
       offer_valid <= '0;
       offer_lane  <= '0;
       op_valid_o  <= 1'b0;
