@@ -27,32 +27,49 @@ The target is split into these modules.
    * - Module
      - Contents
    * - ``imd_target``
-     - Ingress queues, local queue, banks, sweep, bank port multiplexers,
-       read decoding, scrub queue, error report and response output
+     - Connects the parts below, and takes the local entries in order
+   * - ``imd_target_core``
+     - Initialization sweep, bank port registers, the register of the
+       operation reading its banks, error injection, scrub queue and
+       error report
+   * - ``imd_target_ingress``
+     - The two channel queues and the local queue
+   * - ``imd_target_banks``
+     - The bank macros, the select of each macro between its port
+       register and the write-back, and the read decoding
    * - ``imd_target_flit``
-     - Head of one flit queue: checks, word sorting, bank requests,
-       atomic-pipeline operations and retirement, and on the bulk queue
-       the register of the waiting barrier update. Used for the ordered
-       queue, the bulk queue and own-rank flits
+     - Head of one flit queue: checks, word sorting and encoding, the
+       offer registers of its plain words and of its one operation,
+       retirement, and on the bulk queue the register of the waiting
+       barrier update. Used for the ordered queue, the bulk queue and
+       own-rank flits
    * - ``imd_target_warp``
      - Head of the local queue for local-port warps: read sharing, the
-       same-address hold and waves
+       same-address hold, the offer register of every bank and of one
+       merge, and waves
    * - ``imd_target_warp_load``
      - Decode of a warp as it is loaded: lane checks, one word compare
        per pair of lanes, the leader of each word and the byte merge of
        writes
    * - ``imd_target_warp_bank``
-     - The lowest eligible lane of one bank in a wave, with its row and
-       encoded write data
+     - The next lane of one bank, with its row and encoded write data
    * - ``imd_target_arb``
-     - Per-bank grants, the remote share and the choice of the one
-       operation that enters the atomic pipeline
+     - Per-bank grants from the offer registers, the remote share and
+       the choice of the one operation that enters the atomic pipeline
    * - ``imd_target_rsp``
      - Response slots of the ordered queue and of own-rank flits
    * - ``imd_target_lrsp``
-     - Response slots of the local port and the local write completions
+     - Responses of the local port, as one ``imd_target_lrsp_slots`` and
+       four ``imd_target_lrsp_lanes``
+   * - ``imd_target_lrsp_slots``
+     - Response slots of the local port, lane status and the local write
+       completions
+   * - ``imd_target_lrsp_lanes``
+     - Local response data of eight lanes and their crossbar from the banks
    * - ``imd_slot_ring``
      - In-order slot bookkeeping shared by both response modules
+   * - ``imd_target_merge``
+     - Response output queue and its grants to the three response sources
    * - ``imd_txbar``
      - Barrier waits: the wait head, the table of 64 waiters and the
        completion beats
@@ -60,7 +77,8 @@ The target is split into these modules.
      - Error state per source and copy, and the bulk acknowledgments
        with the write-backs each one waits for
    * - ``imd_atomic``
-     - The four-stage read-modify-write pipeline
+     - The read-modify-write pipeline: four stages and the write-back
+       register
    * - ``imd_target_pkg``
      - Types shared by these modules
 
@@ -83,10 +101,14 @@ next entry starts only when the current one has retired.
 
 Each queue is served in order from its head. A head retires in the cycle
 in which its last word is granted, and the next entry moves up in the
-same cycle, so a head that is granted at once takes one cycle. A flit
-head reserves its response slot as it moves up, so the bank pipeline
-never waits for the response network. A bulk flit that is the last of its
-copy reserves space for the copy's acknowledgment in the same way.
+same cycle. An entry is offered from the cycle after it moves up, so a
+head that is granted at once takes one cycle, each flit queue serves one
+flit per cycle and back-to-back local warps of one wave take one cycle
+each. A flit head reserves its response slot as it moves up, so the
+bank pipeline never waits for the response network. A bulk flit that is
+the last of its copy reserves space for the copy's acknowledgment in the
+same way. The response modules learn of a retirement one cycle later,
+when its last words are in the banks.
 
 Until the initialization sweep has ended, ``lmem_req_ready_o`` and
 ``own_ready_o`` stay low and no ingress entry moves up. Flits may still
@@ -114,8 +136,8 @@ byte offset).
 
 The words of a flit are then sorted. A load reads every word with a byte
 enabled. A store or bulk flit writes each word with all four bytes
-enabled directly, after encoding it, and sends each partly enabled word
-to the atomic pipeline as a merge. An atomic flit sends one operation per
+enabled directly, encoded as the flit moves up, and sends each partly
+enabled word to the atomic pipeline as a merge. An atomic flit sends one operation per
 lane to the atomic pipeline. The response of a load carries the whole
 sector with bytes not requested set to zero, and the response of an
 atomic carries each lane's old value at its word position.
@@ -185,7 +207,9 @@ Matched and finished warps become ready with their status. The completion
 register takes every ready warp that shares the status of the lowest ready
 warp as one ``wrsp_t`` beat on ``done_o``, so all warps of one flip leave
 together. ``wait_busy_o`` shows the parked warps and ``wait_start_o``
-pulses as a warp parks.
+pulses in the cycle after a warp parks. A wait retires from the local
+queue in the cycle after its read is granted. The barrier engine drives
+every output from its own flops, the read it offers included.
 
 An uncorrectable barrier word is never written. The error is reported
 with ``ErrUncorrected``, every warp parked on the barrier completes with
@@ -209,10 +233,11 @@ The register keeps the update off the banks that the data is using. It
 offers the update only in a cycle in which the head asks for neither of
 the barrier's two banks and the bulk head was granted neither of them in
 the cycle before. Flits of a packet come one per cycle, so the banks of
-the last cycle are wanted again four cycles later, which is when the
-update writes back. With 16 banks the data meets every slot at the
-update's read or at its write-back, so once the update has waited two
-cycles only its read is kept clear of the head. The update is offered at
+the last cycle are wanted again four cycles later, one cycle before the
+update writes back. With 16 banks each bank takes data every other cycle,
+and the write-back comes four cycles after the read, so a slot that is
+clear for the read is clear for the write-back as well. Once the update
+has waited two cycles, only its read is kept clear of the head. The update is offered at
 once when the head cannot go on without it: its remaining words are all held by it, it has merges
 waiting behind it, or it has finished its data and needs the register
 for its own update. At 32 banks a stream of 128-byte packets whose
@@ -262,19 +287,51 @@ both. Reset clears the register and the acknowledgment queue.
 Bank arbitration
 ================
 
+A bank access takes three registered stages, so no path runs from the
+state of one part of the target through a second part into a third in
+one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - Offer
+     - Every head registers what it asks for in the next cycle, decided
+       from its own registers and the same-address hold: per bank the
+       request, row, write flag, encoded write data and pair mask, and
+       for every operation source the one operation with its words
+   * - Grant
+     - ``imd_target_arb`` reads only the offer registers and its own
+       registers, grants every bank, loads the bank port registers and
+       clears the granted words in their heads
+   * - Bank
+     - Each macro takes its port register, or the write-back of the
+       atomic pipeline on the banks it writes, and is read or written
+
+A word granted in one cycle is therefore never offered in the next, and
+an operation granted in cycle t enters the atomic pipeline in cycle t+1,
+the cycle its banks are read. The read information of a plain read
+reaches the response modules with the port registers, in the cycle the
+macro is read.
+
 Every bank grants independently every cycle, and a head keeps the words
 it was not granted for a later cycle. These are the requesters of a bank,
 in priority order.
 
-#. The write-back of the atomic pipeline.
+#. The write-back of the atomic pipeline in the next cycle, reserved
+   from the round stage register of the operation that will write.
 #. A scrub entering the atomic pipeline.
 #. The side that is owed bank cycles, with its atomic-pipeline operation
    first and then its plain accesses. On the remote side the ordered and
    bulk heads take turns at going first.
 #. The other side, in the same order.
 
-A bank that only one requester wants goes to it, so no bank is idle while
-a request waits for it, except for the hold and the pair rule below.
+The side that is owed, the turn of the ordered and bulk heads and the
+rotation of the operation sources are registers. A bank that only one
+requester wants goes to it, so no bank is idle while a request waits for
+it, except for the hold and the pair rule below.
 
 *Pair rule.* When a flit accesses both words of an aligned 8-byte pair
 with plain reads or writes, their two banks are granted together or not
@@ -284,30 +341,38 @@ Words of different pairs may still be granted in different cycles. The
 rule covers own-rank flits in the local queue as well, but not local-port
 warps, whose lanes are 32-bit accesses granted bank by bank.
 
-*Waves.* A local warp is served in waves. In each cycle every bank takes
-the lowest pending lane that uses it. The lanes that access one word are
-served by one access, led by the lowest of them, so a warp whose lanes
-all use one word takes one wave. For a read, every lane on the word gets
-the value of that read. For a write, the lanes are merged when the warp
-is loaded into the head: the byte enables are OR-ed, and each byte comes
-from the highest lane that enables it. The merged word is written in one
-bank cycle, or, if its merged enables do not cover all four bytes, it
-goes to the atomic pipeline as one merge, so no reader ever sees the
-word with only some of the lanes written. A merge over a word with an
-uncorrectable error writes nothing and sets the ``poison`` bit of every
-lane that enabled a byte of the word. A merged write that covers all four
-bytes replaces such a word even where each lane alone wrote part of it.
-A lane that loses its bank to a higher-priority requester stays pending
-and joins the next wave.
+*Waves.* A local warp is served in waves. Every bank offers one pending
+lane that uses it, and keeps the next eligible lane beside it, so a grant
+only selects between the two. The first lanes of a warp are picked from
+its decode as it moves up. A bank moves on to the next lane when its
+lane is granted, when its lane becomes held, or when it offers none. The
+lanes that access one word are served by one access, led by the lowest of
+them, so a warp whose lanes all use one word takes one wave. For a read,
+every lane on the word gets the value of that read. For a write, the
+lanes are merged when the warp is loaded into the head: the byte enables
+are OR-ed, and each byte comes from the highest lane that enables it. The
+merged word is encoded as the warp is loaded and written in one bank
+cycle, or, if its merged enables do not cover all four bytes, it goes to
+the atomic pipeline as one merge, so no reader ever sees the word with
+only some of the lanes written. The warp offers one merge at a time
+beside its plain lanes. A merge over a word with an uncorrectable error
+writes nothing and sets the ``poison`` bit of every lane that enabled a
+byte of the word. A merged write that covers all four bytes replaces such
+a word even where each lane alone wrote part of it. A lane that loses its
+bank to a higher-priority requester stays pending and joins a later wave.
 
-*Same-address hold.* A plain read or write of a word that an operation in
-the atomic pipeline has read but not yet written waits until that write
-is done. Each head compares its own words with the words of the correct
-and execute stages before it asks for banks, so the compare stays off the
-grant path. A held lane of a warp does not lead its bank in that cycle.
-The write stage needs no compare, because its write
-takes the bank. An operation does not wait for an operation ahead on
-its word, since it takes that operation's result by forwarding.
+*Same-address hold.* A plain read or write is not offered while its word
+is in the offer register of any operation source, in the register of the
+operation reading its banks, or in the correct, execute or round stage
+of the atomic pipeline. Each head decides this from those registers when it
+registers its offer, so the hold never waits for a grant. An operation
+that could be granted in the same cycle as a plain access is already in
+its offer register when that access is decided, so the two meet only at
+the bank, where one of them is granted. A write-back needs no compare,
+because its bank is reserved for it. A merge of a warp waits only for
+the pipeline stages, and an operation does not wait for an operation
+ahead on its word, since it takes that operation's result by
+forwarding.
 
 Remote share
 ------------
@@ -316,15 +381,19 @@ The remote share is set in sixteenths (``REMOTE_SHARE``, 0 to 16, larger
 values act as 16). The arbiter keeps a signed deficit in sixteenths of a
 bank cycle. In every cycle in which a remote head has work, the deficit
 grows by ``share`` x ``BANKS`` plus one and shrinks by 16 for every bank
-granted to the remote side. While the deficit is positive the remote side
-is owed bank cycles and goes first. The deficit is clamped to
-4 x 16 x ``BANKS`` in both directions.
+granted to the remote side. Each cycle is charged in the next one, from
+the registered count of its remote grants, and a register set from the
+charged deficit says that the remote side is owed bank cycles and goes
+first. The deficit is clamped to -4 x 16 x ``BANKS`` below, and above to
+that bound plus one cycle's largest charge (16 x ``BANKS`` + 1), so the
+late charge never loses credit at the clamp.
 
 The charge covers all ``BANKS`` bank cycles of every waiting cycle, not
 only the contended ones, so remote traffic receives at least its share of
 all bank cycles whenever it can use them. The extra sixteenth per cycle
 (62.5 bank cycles per 1,000 cycles) covers the deficit's swing of up to
-one cycle's grants, so a 1,000-cycle window never ends below the share.
+the two cycles of grants between a charge and the register that reads
+it, so a 1,000-cycle window never ends below the share.
 Remote traffic cannot exceed one flit, eight words, per cycle, because the
 router delivers one flit per cycle, so a share above eight words per cycle
 gives remote traffic every word it offers.
@@ -333,32 +402,90 @@ A share of 0 keeps the remote side from going first whatever the deficit,
 so from the cycle in which the share reaches the target, remote traffic
 gets only the banks that local traffic leaves free. A share lowered to any
 other value keeps the deficit earned at the old share. This is left as it
-is, because the clamp bounds the carried credit to 4 x ``BANKS`` bank
-cycles and it can only raise the remote share above its new minimum.
+is, because the clamp bounds the carried credit to about 5 x ``BANKS``
+bank cycles and it can only raise the remote share above its new minimum.
 
 Atomic pipeline
 ===============
 
 ``imd_atomic`` accepts one 32-bit or 64-bit lane operation per cycle. An
-operation is one of an atomic function, a sub-word merge, or a scrub.
+operation is one of an atomic function, a sub-word merge, a barrier update
+or wait, or a scrub. It passes four stages of work and then the write-back
+register, which drives the bank write and the completion straight from
+flops. An operation that enters in cycle T writes its banks in cycle T+4.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 85
+   :widths: 15 10 75
 
    * - Stage
+     - Cycle
      - Work
    * - Read
+     - T
      - The operation wins its banks (both words of a 64-bit operation) and
-       reads them
+       reads them, with ``enter_i`` high
    * - Correct
-     - SECDED correction, the forwarding multiplexer, floating-point
-       exponent compare and alignment
+     - T+1
+     - SECDED correction of ``read_code_i``, the forwarding multiplexer,
+       floating-point unpack and exponent compare, and the register of
+       the ECC report
    * - Execute
-     - Integer function, merge, floating-point add and normalize
-   * - Write
-     - Floating-point rounding, ECC encoding and the bank write, with
-       priority at its banks
+     - T+2
+     - Integer function, merge, barrier update, floating-point magnitude
+       compare, alignment, add and normalize
+   * - Round
+     - T+3
+     - Floating-point rounding and ECC encoding into the write-back
+       register
+   * - Write-back
+     - T+4
+     - The register drives the bank write, ``done_o`` and the forwarded
+       value
+
+The correct stage keeps only the exponent differences of the
+floating-point operation, both ways, and the execute stage picks the
+distance from them. Behind the bank read, the correction and the
+forwarding multiplexer, the whole alignment left the correct stage
+107 ps short of the period, and 90 ps short with only the shift moved
+out, while the execute stage had more than 500 ps to spare
+(``make synth-atomic``).
+
+.. list-table:: Ports of ``imd_atomic``
+   :header-rows: 1
+   :widths: 25 12 63
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``enter_i``, ``op_i``
+     - in
+     - An operation enters, and its banks are read in this cycle
+   * - ``read_code_i``
+     - in
+     - Read data of every bank, one cycle after ``enter_i``
+   * - ``correct_stage_o``, ``execute_stage_o``, ``round_stage_o``
+     - out
+     - Occupancy of each stage (``astage_t``): valid, floating-point,
+       pair and words, and in the round stage whether the operation will
+       write
+   * - ``wb_valid_o``, ``wb_pair_o``, ``wb_words_o``, ``wb_code_o``
+     - out
+     - Bank write of this cycle, from the write-back register
+   * - ``done_valid_o``, ``done_o``
+     - out
+     - Completion of every operation other than a scrub, in the
+       write-back cycle
+   * - ``ecc_event_o``, ``ecc_corrected_o``
+     - out
+     - ECC report of the operation that left the correct stage in the
+       previous cycle, and the words it corrected
+   * - ``idle_o``
+     - out
+     - No operation in any stage
+
+Every output comes from a flop or from flops through a few gates, and no
+input reaches an output in the same cycle.
 
 Forwarding sources, youngest first, for each word of an operation in the
 correct stage:
@@ -370,32 +497,40 @@ correct stage:
    * - Source
      - Use
    * - Execute stage (one ahead)
-     - The value is taken at the start of the execute stage from the
-       write stage's register. Integer operations only
-   * - Write stage (two ahead)
+     - The value is taken at the start of the execute stage from the round
+       stage's register. Integer results only
+   * - Round stage (two ahead)
      - The registered integer result
-   * - Written register (three ahead)
-     - The value written in the previous cycle. An operation three behind
+   * - Write-back register (three ahead)
+     - The final value, rounded floating-point results included
+   * - Written register (four ahead)
+     - The value written in the previous cycle. An operation four behind
        the write of its word shares the bank with that write instead of
        reading it
    * - Bank
      - The corrected read data
 
-An integer operation right behind another on the same word therefore
-takes its result with no stall. A floating-point result is final only
-after rounding in the write stage, so an operation waits while an
-operation on one of its words one stage ahead is a floating-point
-operation or it is one itself, and while the operation two ahead is a
-floating-point operation. The wait is at most two cycles. A
-floating-point operation behind an integer operation one ahead waits one
-cycle, because its alignment needs the old value in the correct stage.
+Every source carries the poison of each word with its value. An integer
+operation right behind another on the same word therefore takes its
+result with no stall.
+
+A floating-point result is final only after rounding in the round stage,
+so it is forwarded from the write-back register at the earliest. An
+operation waits while an operation on one of its words one stage ahead
+is a floating-point operation or it is one itself, and while the
+operation two ahead is a floating-point operation. The wait is at most
+two cycles. A floating-point operation behind an integer operation one
+ahead waits one cycle, because its exponent compare needs the old value
+in the correct stage. The bound cannot be shorter for a floating-point
+operation behind another, because the rounded value must reach the
+correct stage.
 
 The operation waits in front of the read stage, at the head of its
 queue, and is not granted its banks until the floating-point operation
-has reached the write stage. It then takes the rounded result from the
-written register, with the same latency as holding it in the correct
-stage. Because it has read nothing while it waits, it never holds a stale
-operand, and operations on other words enter the pipeline meanwhile.
+has reached the round stage. It then takes the rounded result from the
+write-back register. Because it has read nothing while it waits, it never
+holds a stale operand, and operations on other words enter the pipeline
+meanwhile.
 
 Poison travels with a forwarded value. An operation that reads or takes a
 word with an uncorrectable error returns poison, writes nothing and
@@ -405,6 +540,12 @@ poison of each word, so a 32-bit operation on the good word of a poisoned
 64-bit operation still takes a good value and completes. A
 compare-and-swap whose compare fails writes nothing, unless its read
 corrected a word, in which case it writes the old value back.
+
+The write-back register takes its banks in its own cycle, ahead of every
+other requester. A bank path whose grants are registered one cycle before
+the bank access reserves them from ``round_stage_o`` instead: when its
+``write`` bit is set, the operation in the round stage writes the words
+``words`` of ``pair`` in the next cycle, and otherwise nothing is written.
 
 ECC, scrub and fault injection
 ==============================
@@ -435,10 +576,13 @@ count saturates. Every faulty word of a
 read counts as one error, and a refused flit or local warp counts as one.
 
 While ``ecc_inject_i.armed`` is set after the sweep, the next cycle with
-any bank write inverts data bit 0 (bits 0 and 1 with ``double_bit``) of
-the word written to the lowest-numbered bank written in that cycle, and
-``ecc_inject_taken_o`` pulses once. The cycle right after the pulse is
-skipped, because the control unit drops the arm one cycle later. Without
+a plain bank write inverts data bit 0 (bits 0 and 1 with ``double_bit``)
+of the word written to the lowest-numbered bank with a plain write in
+that cycle, and ``ecc_inject_taken_o`` pulses in the cycle after. The
+bank is chosen as the writes are loaded into the bank port registers, so
+write-backs of the atomic pipeline are never injected. The cycles up to
+the one after the pulse are skipped, because the control unit drops the
+arm one cycle after the pulse. Without
 ``ECC`` the pulse is given and the data is left alone.
 
 Responses
@@ -447,9 +591,61 @@ Responses
 Every ordered flit and every own-rank flit gets one response flit:
 ``RspData`` for loads, atomics and ``ReqTxbarWait``, ``RspAck`` for the
 others. The ordered and own-rank slots each keep their responses in
-arrival order. The response output takes the ordered slots, the own-rank
-slots and the bulk acknowledgments in turn, and a flit it offers stays
-unchanged until ``rsp_ready_i`` takes it.
+arrival order. The response output (``imd_target_merge``) takes flits from
+the ordered slots, the own-rank slots and the bulk acknowledgments into a
+queue of four, and ``rsp_flit_o`` comes from that queue's registers. A
+flit it offers stays unchanged until ``rsp_ready_i`` takes it.
+
+Response space
+--------------
+
+Each head reserves response space from a pool of its own, so two heads
+never take one slot and no head waits on another's pool.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 15 25
+
+   * - Pool
+     - Reserved by
+     - Entries
+     - Module
+   * - Ordered slots
+     - Ordered flit head, as a flit moves up
+     - ``RspSlots`` (6)
+     - ``imd_target_rsp``
+   * - Own-rank slots
+     - Own-rank flit head, as a flit moves up
+     - ``RspSlots`` (6)
+     - ``imd_target_rsp``
+   * - Bulk acknowledgments
+     - Bulk head, as the last flit of a copy moves up
+     - ``AckDepth`` (2)
+     - ``imd_target_bulk``
+   * - Local slots
+     - Warp head, as a warp is loaded
+     - ``LocalSlots`` (5)
+     - ``imd_target_lrsp``
+
+A pool offers room and the index of its next slot from registers. The
+count of used entries is a register that rises at the edge that ends the
+cycle of a reservation, together with the room flag, so a head that
+reserves in every cycle sees the last entry go in the cycle it is taken.
+An entry whose response leaves counts as free from the next cycle, because
+the response output's ready must not reach a head in the same cycle. A
+slot is therefore held from its reservation to the cycle after its
+response leaves. A local read warp that is granted at once holds its slot
+for five cycles, so five local slots keep one warp per cycle. A remote
+atomic holds its slot for six cycles through the atomic pipeline, and six
+ordered slots keep back-to-back atomics at one per cycle.
+
+The response output grants every source while its queue has room for a
+flit from each of them, and otherwise one source at a time in turn. Its
+grants are registers as well, so a response leaves the slots in the cycle
+in which it is complete and appears on ``rsp_flit_o`` in the next. Every
+response module drives its outputs from flops. Beside the slots it keeps
+an output register loaded from the next state of the slot that drains
+next, so the register always equals that slot and costs no cycle.
 
 The bulk queue retires its flits in arrival order. A bulk flit retires
 when its plain words are written and its merges and barrier update have
@@ -461,12 +657,37 @@ written all its words, merges included, and its bytes are counted in its
 barrier. The target keeps the first failing status of every source and
 copy, sends it in the acknowledgment and clears it.
 
+Local responses
+---------------
+
 The local port answers every warp once, in order, with per-lane data,
 ``poison`` and ``range_err``. A lane past ``SMEM_KIB`` is not accessed and
-is reported once per warp with ``ErrRange``. ``local_write_done_o``
-pulses once per local-port write, in acceptance order, in the cycle after
-its last word or merge is written. It does not wait for the response
-port, so the scope unit can count local writes as performed.
+is reported once per warp with ``ErrRange``. The read lanes of a wave are
+given in the cycle in which the banks are read. The decoded bank data of
+the next cycle is registered, and in the cycle after that the crossbar
+gives each lane the word of its bank and writes it into the lane's slot.
+The response is driven from the output registers of the slots, so a warp
+whose last wave is read in cycle ``T`` can leave in cycle ``T + 3``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``imd_target_lrsp_slots``
+     - Slot ring, write flags, lane status and poison, the two-cycle delay
+       of the read lanes and the register of the decoded bank data
+   * - ``imd_target_lrsp_lanes``
+     - One per group of eight lanes: the crossbar from every bank to its
+       lanes, their data in every slot and a copy of the drain pointer
+
+``local_write_done_o`` pulses once per local-port write, in acceptance
+order, in the cycle after its last word or merge is written. Because the
+pulses keep acceptance order, a write accepted right behind a read warp
+pulses no earlier than four cycles after the last wave of that read. The
+pulse does not wait for the response port, so the scope unit can count
+local writes as performed.
 
 ``idle_o`` is high when the sweep has ended, every queue is empty and no
 accepted request is in flight or waiting for its response.
@@ -603,6 +824,11 @@ results with the host's floating-point arithmetic through DPI-C.
      - A local load corrects a word and an add reaches the word before its
        scrub. The word ends with the add's result, and a later read finds
        no error
+   * - ``pipe_write_back_bank``
+     - An add from the ordered or own-rank queue followed by ordered
+       stores that write every bank of its sector in other rows, one flit
+       per cycle. The add's word takes exactly one bank write, and every
+       word reads back its last value
    * - ``msg_bulk_ack_order``
      - The first flit of a two-flit copy is granted in part under bank
        conflicts. The acknowledgment leaves only when both flits are in
@@ -715,7 +941,8 @@ Measured results
 
 These figures were measured with ``make test-target`` at seed 1. The
 remote share was measured at the ports, as eight bank cycles per credited
-remote flit, with local warps reading every bank in every cycle.
+remote flit, with local warps reading every bank in every cycle they are
+offered.
 
 .. list-table::
    :header-rows: 1
@@ -728,23 +955,23 @@ remote flit, with local warps reading every bank in every cycle.
    * - Remote share 2/16, lowest window
      - 12.5 %
      - 12.7 %
-     - 12.8 %
+     - 16.6 %
    * - Remote share 4/16, lowest window
      - 25.0 %
      - 25.0 %
-     - 25.4 %
+     - 25.3 %
    * - Remote share 8/16, lowest window
      - 50.0 %, or every remote word offered
      - 25.0 % (one flit per cycle)
      - 50.0 %
    * - 32 dependent integer adds on one word, first request to last response
      - one add per cycle
-     - 48 cycles
-     - 48 cycles
+     - 54 cycles
+     - 54 cycles
    * - 16 dependent FP32 adds on one word, first request to last response
      - at most two cycles of wait per add
-     - 55 cycles
-     - 55 cycles
+     - 58 cycles
+     - 58 cycles
    * - Wait of an integer operation right behind a floating-point one on
        its word
      - at most two cycles
@@ -752,18 +979,21 @@ remote flit, with local warps reading every bank in every cycle.
      - 2 cycles
    * - Local read warp, one lane per bank, request to response
      - one wave
-     - 5 cycles
-     - 6 cycles (two waves)
+     - 7 cycles
+     - 8 cycles (two waves)
    * - Local read warp, 32 lanes on one bank, request to response
      - 32 waves
-     - 36 cycles
-     - 36 cycles
+     - 38 cycles
+     - 38 cycles
    * - 64 bulk flits counted into a barrier on the banks of each
        packet's first flit, first flit to acknowledgment, against the
-       same flits uncounted (68 cycles)
+       same flits uncounted (70 cycles)
      - 90 %
-     - 72 cycles (94.4 %)
-     - 86 cycles (79.1 %)
+     - 75 cycles (93.3 %)
+     - 75 cycles (93.3 %)
+
+The bank stage adds one cycle to every access and the registered local
+response crossbar one more to a local read.
 
 Synthesis
 =========
@@ -783,11 +1013,13 @@ bank.
 
    * - Kept module
      - Instances at 32 banks
-   * - ``imd_target_ingress``, ``imd_target_arb``, ``imd_target_banks``,
-       ``imd_target_lrsp``, ``imd_target_merge``, ``imd_atomic``,
-       ``imd_txbar``, ``imd_target_bulk``, ``imd_target_warp``,
-       ``imd_target_warp_load``
+   * - ``imd_target_ingress``, ``imd_target_arb``, ``imd_target_core``,
+       ``imd_target_banks``, ``imd_target_lrsp``, ``imd_target_lrsp_slots``,
+       ``imd_target_merge``, ``imd_atomic``, ``imd_txbar``,
+       ``imd_target_bulk``, ``imd_target_warp``, ``imd_target_warp_load``
      - One each
+   * - ``imd_target_lrsp_lanes``
+     - Four (eight lanes each)
    * - ``imd_target_rsp``
      - Two (ordered queue and own-rank flits)
    * - ``imd_target_flit``
@@ -800,99 +1032,48 @@ so a path that crosses modules (a head's bank request through the arbiter
 to a bank port, for example) is optimized in pieces. OpenSTA times the
 whole netlist, so its report covers those paths.
 
-With these settings the target maps to 322,637 cells, 22,344 flops and
-2,555,904 RAM bits in 32 bank macros (``make synth-target``). The table
-gives each submodule with its own children, and the worst slack of
-the paths that end in it.
+The whole target of this design has not been synthesized yet
+(``make synth-target`` takes about an hour). Its parts were synthesized
+alone at the default build with ``make synth-target_arb``,
+``make synth-target_core``, ``make synth-target_flit_ordered``,
+``make synth-target_banks`` and ``make synth-target_warp``, and timed
+with the boundary budgets of ``syn/imd.sdc``. The worst path of each is a
+path from an input to an output or from a flop to an output, so the
+budget of the part decides it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 10 12 12 22
+   :widths: 24 12 14 50
 
-   * - Instance
+   * - Part
      - Cells
-     - Flops
-     - RAM bits
-     - Worst setup slack (ps)
-     - Worst endpoint
-   * - ``u_warp`` (head, load decode, 32 bank picks)
-     - 101,950
-     - 1,946
-     - 0
-     - -2,374
-     - ``u_warp/pending[26]``
-   * - ``u_lrsp``
-     - 80,213
-     - 4,055
-     - 0
-     - -2,474
-     - ``u_lrsp/u_ring.retired[2]``
-   * - ``u_ingress``
-     - 48,946
-     - 9,264
-     - 0
-     - -2,396
-     - ``u_ingress/u_local_queue.count_o[0]``
-   * - ``u_banks``
-     - 13,499
-     - 525
-     - 2,555,904
-     - -2,828
-     - ``wd_in[1]`` of the bank 16 macro
-   * - ``u_atomic``
-     - 12,010
-     - 854
-     - 0
-     - -1,555
-     - ``u_atomic/correct_fp``
-   * - ``g_rsp[0].g_slots.u_slots`` (ordered)
-     - 11,142
-     - 1,328
-     - 0
-     - -2,273
-     - ``data[912]``
-   * - ``g_rsp[2].g_slots.u_slots`` (own-rank)
-     - 10,375
-     - 1,328
-     - 0
-     - -2,586
-     - ``data[1020]``
-   * - ``u_txbar``
-     - 8,999
-     - 1,395
-     - 0
-     - -2,229
-     - ``u_txbar/head_warp[0]``
-   * - ``g_flit[0..2].u_head`` (each)
-     - 5,491 to 5,553
-     - 378 to 381
-     - 0
-     - -1,981 to -2,300
-     - ``head_plain``, ``head_bytes``, ``head_ops``
-   * - ``u_arb``
-     - 4,420
-     - 19
-     - 0
-     - -2,675
-     - ``u_arb/deficit[7]``
-   * - ``g_rsp[1].g_acks.u_bulk``
-     - 3,032
-     - 412
-     - 0
-     - -2,024
-     - ``copy_status[122]``
-   * - ``u_merge``
-     - 754
-     - 7
-     - 0
-     - +1,209
-     - ``u_merge/u_arb.last_q[2]``
-   * - ``imd_target`` itself (bank ports, scrub queue, error report)
-     - 10,802
-     - 74
-     - 0
-     - +741
-     - ``wait_start_o[18]``
+     - Worst slack (ps)
+     - Worst path
+   * - ``imd_target_warp``
+     - 131,374
+     - -983.6
+     - ``req_i`` through the load decode to ``load_wait_o``
+   * - ``imd_target_banks``
+     - 14,979
+     - -1,226.0
+     - a bank macro through the read decode to ``read_errors_o``
+   * - ``imd_target_core``
+     - 12,090
+     - -208.9
+     - ``node_id_i`` to ``scrub_op_o``
+   * - ``imd_target_flit`` (ordered)
+     - 7,118
+     - -1,037.6
+     - ``queue_flit_i`` through the load decision to ``slot_alloc_o``
+   * - ``imd_target_arb``
+     - 4,929
+     - -1,705.4
+     - ``correct_stage_i`` through the operation pick and the grant
+       chain to ``plain_grant_o``
+
+The core figure is of the version before the scrub offer took a
+registered node id, and the warp figure is of the head before it picked
+the first lanes of a warp from its decode.
 
 The load decode compares each pair of lanes once (496 word compares). The
 leader of each word, the lowest eligible lane of each bank and the lowest
@@ -1019,12 +1200,13 @@ maps the part again. The arbiter misses the period on its own, from the
 atomic pipeline's stage inputs through the choice of the operation to
 its deficit counters.
 
-Two parts are still past 60,000 cells, so ``make pnr`` fails on them
-(``PNR_TOO_LARGE`` in ``syn/pnr.mk``). The warp head holds 14,608 cells
-of its own, its load decode 37,314 and each of its 32 bank picks 1,557.
-The local response slots are one module, and most of their cells are the
-crossbar that gives each of the 32 lanes a word from any of the 32
-banks. The logic in ``imd_target`` itself (bank port multiplexers, scrub
+The warp head is still past 60,000 cells, so ``make pnr`` fails on it
+(``PNR_TOO_LARGE`` in ``syn/pnr.mk``). It holds 14,608 cells of its own,
+its load decode 37,314 and each of its 32 bank picks 1,557. The local
+responses are laid out as two parts, ``target_lrsp_slots`` and
+``target_lrsp_lanes``. The four lane groups share one layout, because the
+group changes no logic, and together they hold the crossbar that gives
+each of the 32 lanes a word from any of the 32 banks. The logic in ``imd_target`` itself (bank port multiplexers, scrub
 queue and error report, 10,788 cells in ``make pnr-synth-target``)
 belongs to no part and is not laid out.
 
@@ -1064,20 +1246,13 @@ Known limitations
   corrects and reports it again.
 * The local queue serves one entry at a time, so a warp whose lanes lost
   banks to remote traffic leaves the other banks idle in its next wave.
-* With 16 banks a 128-byte packet writes each bank twice, so the
-  barrier's two banks take two data writes, the update's read and its
-  write-back in every four cycles. Any slot for the update meets the data
-  once, and a counted bulk stream runs at about 80 % of the uncounted
-  one.
-* The target misses 533 MHz by 2,823 ps before placement
-  (``make synth``). The worst path starts at the correct stage of the
-  atomic pipeline, runs through the warp head's same-address hold, bank
-  pick and merge offer, then through the arbiter's choice of the
-  operation and its grant chain, and ends at a bank macro. A design
-  that registered the bank ports and every head's grants, with a fourth
-  local response slot, left -2,559 ps (``make synth-target``), with the
-  worst path from the own-rank response slots through the merge into
-  the arbiter's deficit and the arbiter alone 1,274 ps short. It failed
-  a 7-SM top-level test (``copy_reset``) on a multicast stage assertion
-  and was not kept. Closing the clock needs the arbiter's choice split
-  over two cycles as well as registered grants.
+* The first lanes of a warp are picked from its decode in the cycle it
+  moves up, so the load decode and the bank picks form one path into the
+  offer registers.
+* The arbiter reads offer registers of other parts and its grants load
+  registers of other parts in the same cycle, so as a part of its own it
+  has paths from its inputs to its outputs. The boundary budgets of the
+  SDC cannot be met by it alone, and only the whole target times those
+  paths.
+* The warp head, with its load decode and its 32 bank picks, is still
+  one part past 60,000 cells at 4 SMs, so ``make pnr`` cannot lay it out.

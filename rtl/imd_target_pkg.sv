@@ -7,12 +7,12 @@ package imd_target_pkg;
   // Word pairs and slots
   localparam int unsigned PairW = WordOffsetW - 1;
   localparam int unsigned FlitPosW = 3;
-  localparam int unsigned SlotW = 2;
-  localparam int unsigned RspSlots = 4;
-  localparam int unsigned LocalSlots = 3;
+  localparam int unsigned SlotW = 3;
+  localparam int unsigned RspSlots = 6;
+  localparam int unsigned LocalSlots = 5;
   localparam int unsigned LocalDepth = 2;
   localparam int unsigned ScrubDepth = 2;
-  localparam int unsigned AckDepth = 2;
+  localparam int unsigned AckDepth = 4;
   localparam int unsigned PendingOpsW = 3;
 
   // Owner of an atomic-pipeline operation
@@ -74,6 +74,7 @@ package imd_target_pkg;
     logic             fp;
     logic [PairW-1:0] pair;
     logic [1:0]       words;
+    logic             write;
   } astage_t;
 
   // Response header fixed when a flit is loaded
