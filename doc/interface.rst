@@ -1464,6 +1464,60 @@ can only give remote traffic more than the new share.
 Each node keeps up to ``TRACKERS`` requests in flight, one per flit, and
 stalls its issue port when they are all in use.
 
+Latency budget
+--------------
+
+The uncontended 128-byte ``dsm.ld`` is budgeted stage by stage as
+below. A stage runs from the cycle a beat or flit enters it to the
+cycle it enters the next one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Stage
+     - Cycles
+   * - Command beat accepted to the first flit in the request agent's
+       link register. The issue skid register and the injection queue
+       are passed while empty, so neither adds a cycle.
+     - 4
+   * - Request router, link register to target ingress
+     - 4
+   * - Target, ingress to response flit out (offer, grant and bank
+       stages)
+     - 7
+   * - Response router
+     - 4
+   * - Response flit in to last lane on the warp response port
+     - 3
+   * - Three more flits, one per cycle
+     - 3
+   * - Total, against the target of 30
+     - 25
+
+These are budgets. The measured latency is given with the test results
+of ``make test-top`` (``latency``).
+
+The release of a ``cbar`` leaves the scope unit as a completion beat and
+takes the warp response register in the next cycle. The request agent's
+completion queue is passed while empty, so it adds no cycle, and the
+budget from the last arrive to the release beat stays 12 cycles, against
+the target of 20.
+
+Timing at unit boundaries
+-------------------------
+
+Each unit of the block drives its outputs from registers, or from its
+own registers through logic that arrives within 20% of the clock period
+(375 ps at 533 MHz), and no input of a unit reaches one of its outputs
+through logic. A unit may use an input from 30% of the period on, so a
+path between two units leaves a tenth of the period for the wires and
+the clock skew between them. The constraints file of ``syn/`` sets these
+delays on every port of every unit, and no port is exempt. The send
+arbiter of the request link, the steering of side commands and the merge
+of their completions are part of the request agent, and the exit hold is
+a register of the exit logic, so none of them is logic between units.
+
 Build configuration
 ===================
 
@@ -1736,7 +1790,10 @@ Each node runs up to 8 copies at once. A copy counts from the
 acceptance of its command beat until the first cycle in which its
 completion beat is valid on the warp response port. While 8 copies are
 counted, ``issue_ready_o`` stays low on the command beat of a ninth, which
-waits at the issue port until a copy completes.
+waits at the issue port until a copy completes. The ready does not depend
+on the beat in the same cycle, so while 8 copies are counted the command
+beat of any other instruction is taken one cycle after it is first
+presented.
 The copy reads its source in 128-byte packets through its target's local
 queue, so it reads behind every earlier write of the SM to its own
 memory, whichever port that write took. It sends the packets on the bulk
@@ -1797,9 +1854,10 @@ Exiting as soon as the target's ingress queues are empty would not be
 enough, because a request can still be in the request network. With
 these steps a peer's access either completes before the exit or fails
 after it, and a multicast copy reaches the exiting SM whole or fails
-there whole, with one acknowledgment either way. The hold stands for at
-least 2 cycles before the sources are checked, so a request sent in the
-cycle the hold begins is still waited for.
+there whole, with one acknowledgment either way. The hold stands for 3
+cycles before the sources are checked. Every source registers the hold,
+so a request can still be sent in the cycle the hold begins, and the
+third cycle lets that request show as outstanding before the check.
 
 ``exit_status_o`` is ``StOk``, or the status of the first posted error
 not yet reported by a release. It is valid while ``exit_ack_o`` is high.

@@ -20,8 +20,14 @@ Structure
    * - Module
      - Contents
    * - ``imd_req_agent``
-     - Copy limit, injection queue, own-rank steering, error and scope
-       reports
+     - Issue skid register, copy limit, side-command steering, error and
+       scope reports
+   * - ``imd_req_send``
+     - Injection queue, the request link register with both channels'
+       credits and the bulk turn, and the own-rank flit register
+   * - ``imd_req_done``
+     - Completion queues of the scope unit, the transaction barriers and
+       the bulk engine, and their round-robin merge
    * - ``imd_req_coalesce``
      - Two staging buffers with their commands, lane addresses and
        grouping results, and the selection of one flit's lanes per cycle
@@ -47,6 +53,83 @@ one flit per cycle while the other buffer takes the next instruction.
 The reassembler scatters one flit's slot into the lanes it served in
 each cycle and sends the first register beat in the cycle the last flit
 is scattered.
+
+Boundary
+========
+
+Every output of the agent comes from a register or from registers
+through a few gates, and no input reaches an output through logic, so
+the units around it can take its outputs late in the cycle. The node
+places no logic between the agent and its neighbors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - How it is driven
+   * - ``issue_ready_o``
+     - Registered enable and an empty skid register. A beat that the
+       coalescer or the copy limit refuses waits in the skid register,
+       and the next beat is refused until it moves on. An accepted beat
+       passes the empty skid register in the same cycle, so the issue
+       path has no added cycle.
+   * - ``link_valid_o``, ``link_channel_o``, ``link_flit_o``
+     - The link register into the request router. It carries the
+       ordered channel from the injection queue and the bulk channel from
+       the bulk engine, one flit per cycle, with each channel's credits
+       counted in the agent.
+   * - ``bulk_ready_o``
+     - The bulk turn register. It is set for the next cycle while the
+       bulk channel has credit, and cleared for one cycle after a bulk
+       flit has kept an ordered flit waiting, so the channels alternate
+       when both have flits. An ordered flit takes the link in any cycle
+       the bulk engine leaves it unused.
+   * - ``own_valid_o``, ``own_flit_o``
+     - The own-rank flit register toward the target's local queue
+   * - ``side_valid_o``
+     - The coalescer's side-command register, which keeps one valid per
+       unit (scope unit, transaction barriers, bulk engine)
+   * - ``side_done_ready_o``
+     - A register per unit, set while its 2-entry completion queue will
+       have room in the next cycle. A completion that finds its queue
+       empty is offered to the warp response register in the same cycle
+       and queued only if it is not taken. A completion is one beat with
+       one status for all lanes and no data, and the queue keeps only its
+       operation, warp, warp mask and status.
+   * - ``own_hold_o``
+     - Registered. It is set in the cycle after a command beat with
+       own-rank lanes is accepted, as before, and falls one cycle after
+       the last own-rank flit has entered the local queue.
+   * - ``idle_o``
+     - Registered. A beat or completion taken in a cycle clears it for
+       the next, because work enters the agent only through those ports.
+   * - ``tracker_start_o``
+     - Registered, so it is high in the first cycle that the tracker's
+       ``tracker_busy_o`` bit is set
+   * - ``write_acked_o``, ``posted_fail_o``, ``posted_fail_status_o``
+     - Registered when the response arrives, with the tracker's kind and
+       offset read at that step, so a posted failure reaches the scope
+       unit in the cycle its acknowledgment is counted. A lane failure
+       reaches it one cycle after the coalescer starts its instruction,
+       which is still ahead of any later fence.
+
+The injection queue is passed when it is empty. A flit of the gather
+register goes to the link register or the own-rank flit register in the
+cycle it is formed, which is the cycle in which it used to leave the
+queue head, so the request path keeps its length. The exit hold is read
+at that step from ``hold_dest_i``, and a flit that has left the queue is
+counted as busy toward its destination. Because the hold takes effect one
+cycle after it is raised, the exit waits one cycle longer before it
+trusts the sources' busy flags (see the exit in the interface
+specification).
+
+A side command leaves only when the injection queue and the own-rank
+register are empty, so every earlier write has been counted. Own-rank
+flits and the local port keep program order as before, because
+``own_hold_o`` stays high from the cycle after the instruction's command
+beat until the target has taken its last own-rank flit from the own-rank
+register.
 
 Storage
 =======

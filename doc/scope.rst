@@ -98,7 +98,9 @@ Ports
      - No command, batch, parked wait or count is outstanding
    * - ``fence_busy_o``, ``fence_start_o``, ``wait_busy_o``, ``wait_start_o``
      - out
-     - Watchdog view: any fence outstanding, and parked waits by warp
+     - Watchdog view: any fence outstanding, and parked waits by warp.
+       ``wait_start_o`` is registered, so a wait's start is seen in the
+       first cycle of its ``wait_busy_o`` bit
 
 Counters
 ========
@@ -172,11 +174,21 @@ Timing
 ======
 
 A release with zero counts takes four cycles from the side command to
-its beat at the node's completion arbiter: the command register, the
-flip, the drain check and the beat register. An acquire with no reads
+its beat at the request agent's completion queue: the command register,
+the flip, the drain check and the beat register. An acquire with no reads
 outstanding takes the same. The widest logic is the lowest-warp pick
 over 64 bits and its index encoder in front of the beat register, and
 the counter update with three increments and three decrements.
+
+Every output comes from a register or from registers through a few
+gates, and no input reaches an output through logic. ``idle_o``,
+``fence_busy_o`` and ``fence_start_o`` gather the state of every batch,
+so each is a register loaded from the next state of that state: the
+next value of each state machine and of the flags that tell whether a
+waiting mask or any counter is non-zero. They therefore show the current
+state with no lag, and an assertion compares them with the state in
+every cycle. ``cbar_release_i`` reaches ``wait_start_o`` only through
+its register.
 
 Checks
 ======

@@ -27,6 +27,8 @@ rtl/imd_req_check.sv
 rtl/imd_req_coalesce.sv
 rtl/imd_req_assembly.sv
 rtl/imd_req_reassemble.sv
+rtl/imd_req_send.sv
+rtl/imd_req_done.sv
 rtl/imd_req_agent.sv
 rtl/imd_scope_count.sv
 rtl/imd_scope.sv

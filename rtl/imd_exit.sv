@@ -20,9 +20,10 @@ module imd_exit
     output logic [   Sms-1:0]             start_o
 );
 
-  // Cycles the hold stands before the sources' busy flags are trusted: one for the sources to
-  // take the hold at injection and one for a flit sent in that cycle to show as busy
-  localparam int unsigned HoldSettle = 2;
+  // Cycles the hold stands before the sources' busy flags are trusted. The sources register the
+  // hold, so a flit can still be sent in the first cycle of the hold, and it shows as busy one
+  // cycle later and in the drained check one cycle after that.
+  localparam int unsigned HoldSettle = 3;
   localparam int unsigned SettleW = $clog2(HoldSettle + 1);
 
   typedef enum logic [2:0] {
@@ -37,6 +38,7 @@ module imd_exit
   logic        [Sms-1:0][SettleW-1:0] settle_q;
   logic        [Sms-1:0]              quiet_q;
   logic        [Sms-1:0]              clear_q;
+  logic        [Sms-1:0]              hold_q;
   logic        [Sms-1:0]              inbound;
   logic        [Sms-1:0]              drained;
 
@@ -69,6 +71,7 @@ module imd_exit
       if (!rst_n) begin
         state_q[sm]  <= ExitIdle;
         settle_q[sm] <= '0;
+        hold_q[sm]   <= 1'b0;
       end else begin
         unique case (state_q[sm])
           ExitIdle: begin
@@ -80,6 +83,7 @@ module imd_exit
             if (quiet_q[sm]) begin
               state_q[sm]  <= ExitHold;
               settle_q[sm] <= SettleW'(HoldSettle - 1);
+              hold_q[sm]   <= 1'b1;
             end
           end
           ExitHold: begin
@@ -92,6 +96,7 @@ module imd_exit
           ExitDrain: begin
             if (clear_q[sm]) begin
               state_q[sm] <= ExitDone;
+              hold_q[sm]  <= 1'b0;
             end
           end
           default: begin
@@ -111,12 +116,11 @@ module imd_exit
     assign busy_o[sm] = start_o[sm] || (state_q[sm] inside {ExitQuiet, ExitHold, ExitDrain});
   end
 
-  // Hold new requests toward every SM whose exit has drained its own node
+  // Hold new requests toward every SM whose exit has drained its own node, from a register
+  // because the hold reaches every source of every node
   always_comb begin
     hold_dest_o = '0;
-    for (int sm = 0; sm < Sms; sm++) begin
-      hold_dest_o[sm] = state_q[sm] inside {ExitHold, ExitDrain};
-    end
+    hold_dest_o[Sms-1:0] = hold_q;
   end
 
   // Physical SMs past the build never take part
@@ -143,6 +147,9 @@ module imd_exit
     exited_not_live_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      $rose(exit_ack_o[sm]) && $past(live_i[sm]) |-> !live_i[sm]);
+    hold_matches_state_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     hold_q[sm] == (state_q[sm] inside {ExitHold, ExitDrain}));
     no_hold_when_acked_a :
     assert property (@(posedge clk) disable iff (!rst_n) exit_ack_o[sm] |-> !hold_dest_o[sm]);
   end

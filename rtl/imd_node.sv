@@ -2,6 +2,7 @@
 
 module imd_node
   import imd_pkg::*;
+  import imd_req_pkg::*;
 #(
   parameter cfg_t Cfg = CfgDefault,
   parameter type issue_beat_t = imd_pkg::issue_beat_t,
@@ -72,22 +73,19 @@ module imd_node
   output err_report_t [     1:0] err_o
 );
 
-  // Request agent to network and local queue
-  logic      agent_net_valid;
-  logic      agent_net_ready;
-  req_flit_t agent_net_flit;
+  // Request agent to the local queue
   logic      own_valid;
   logic      own_ready;
   req_flit_t own_flit;
   logic      own_hold;
 
-  // Instructions for the scope, barrier and bulk units
-  logic       side_valid;
-  logic       side_ready;
-  issue_cmd_t side_cmd;
-  logic       side_done_valid;
-  logic       side_done_ready;
-  wrsp_t      side_done;
+  // Instructions for the scope, barrier and bulk units and their completions
+  logic       [SideUnits-1:0] side_valid;
+  logic       [SideUnits-1:0] side_ready;
+  issue_cmd_t                 side_cmd;
+  logic       [SideUnits-1:0] side_done_valid;
+  logic       [SideUnits-1:0] side_done_ready;
+  wrsp_t      [SideUnits-1:0] side_done;
 
   // Scope accounting
   logic                   write_sent;
@@ -119,30 +117,12 @@ module imd_node
   logic [      Warps-1:0] cbar_wait_busy;
   logic [      Warps-1:0] cbar_wait_start;
 
-  // Side commands by unit, and their completions
-  logic  scope_cmd_valid;
-  logic  scope_cmd_ready;
-  logic  scope_done_valid;
-  logic  scope_done_ready;
-  wrsp_t scope_done;
-  logic  wait_cmd_valid;
-  logic  wait_cmd_ready;
-  logic  wake_done_valid;
-  logic  wake_done_ready;
-  wrsp_t wake_done;
-  logic  bulk_cmd_valid;
-  logic  bulk_cmd_ready;
-  logic  bulk_done_valid;
-  logic  bulk_done_ready;
-  wrsp_t bulk_done;
-
   // Target response and local port
   logic      target_rsp_valid;
   logic      target_rsp_ready;
   rsp_flit_t target_rsp_flit;
   logic      target_lmem_ready;
 
-  logic ordered_credit_available;
   logic rsp_credit_available;
 
   // Bulk engine, request-channel mux and local-port merge
@@ -159,11 +139,6 @@ module imd_node
   logic                    bulk_idle;
   logic [Copies-1:0]       copy_busy;
   logic [Copies-1:0]       copy_start;
-  logic                    bulk_credit_available;
-  logic                    ordered_can_send;
-  logic                    bulk_can_send;
-  logic [ReqChannels-1:0]  send_grant;
-  logic                    send_bulk;
   logic                    target_lmem_valid;
   lmem_req_t               target_lmem_req;
   logic                    target_lmem_rsp_valid;
@@ -191,9 +166,13 @@ module imd_node
     .wrsp_valid_o(wrsp_valid_o),
     .wrsp_ready_i(wrsp_ready_i),
     .wrsp_o(wrsp_o),
-    .net_valid_o(agent_net_valid),
-    .net_ready_i(agent_net_ready),
-    .net_flit_o(agent_net_flit),
+    .bulk_valid_i(bulk_net_valid),
+    .bulk_ready_o(bulk_net_ready),
+    .bulk_flit_i(bulk_net_flit),
+    .link_valid_o(req_out_valid_o),
+    .link_channel_o(req_out_channel_o),
+    .link_flit_o(req_out_flit_o),
+    .link_credit_i(req_out_credit_i),
     .own_valid_o(own_valid),
     .own_ready_i(own_ready),
     .own_flit_o(own_flit),
@@ -225,49 +204,7 @@ module imd_node
     .err_o(err_o[1])
   );
 
-  // Ordered channel credit toward the request router
-  imd_credit #(
-    .Credits(RouterInDepth)
-  ) u_ordered_credit (
-    .clk(clk),
-    .rst_n(rst_n),
-    .take_i(agent_net_valid && agent_net_ready),
-    .return_i(req_out_credit_i[ChannelOrdered]),
-    .available_o(ordered_credit_available)
-  );
-
-  // Bulk channel credit toward the request router
-  imd_credit #(
-    .Credits(RouterInDepth)
-  ) u_bulk_credit (
-    .clk(clk),
-    .rst_n(rst_n),
-    .take_i(bulk_net_valid && bulk_net_ready),
-    .return_i(req_out_credit_i[ChannelBulk]),
-    .available_o(bulk_credit_available)
-  );
-
-  // Share the request link between the channels, rotating when both can send
-  assign ordered_can_send = agent_net_valid && ordered_credit_available;
-  assign bulk_can_send = bulk_net_valid && bulk_credit_available;
-
-  imd_rr_arb #(
-      .Requesters(ReqChannels)
-  ) u_send_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .request_i({bulk_can_send, ordered_can_send}),
-      .advance_i(ordered_can_send && bulk_can_send),
-      .grant_o  (send_grant)
-  );
-
-  assign send_bulk = send_grant[ChannelBulk];
-  assign agent_net_ready = ordered_credit_available && !send_bulk;
-  assign bulk_net_ready = bulk_credit_available && send_bulk;
-
-  assign req_out_valid_o = ordered_can_send || bulk_can_send;
-  assign req_out_channel_o = send_bulk ? 1'(ChannelBulk) : 1'(ChannelOrdered);
-  assign req_out_flit_o = send_bulk ? bulk_net_flit : agent_net_flit;
+  // The request agent sends both channels on the link from its own registers
   assign req_out_dest_o = req_out_flit_o.dest[Sms-1:0];
 
   // Target agent
@@ -302,12 +239,12 @@ module imd_node
     .lmem_rsp_ready_i(target_lmem_rsp_ready),
     .lmem_rsp_o(target_lmem_rsp),
     .local_write_done_o(local_write_done),
-    .wait_valid_i(wait_cmd_valid),
-    .wait_ready_o(wait_cmd_ready),
+    .wait_valid_i(side_valid[SideWait]),
+    .wait_ready_o(side_ready[SideWait]),
     .wait_i(side_cmd),
-    .done_valid_o(wake_done_valid),
-    .done_ready_i(wake_done_ready),
-    .done_o(wake_done),
+    .done_valid_o(side_done_valid[SideWait]),
+    .done_ready_i(side_done_ready[SideWait]),
+    .done_o(side_done[SideWait]),
     .wait_busy_o(wait_busy),
     .wait_start_o(wait_start),
     .rsp_valid_o(target_rsp_valid),
@@ -361,12 +298,12 @@ module imd_node
     .node_id_i(node_id_i),
     .node_cfg_i(node_cfg_i),
     .epoch_i(epoch),
-    .cmd_valid_i(bulk_cmd_valid),
-    .cmd_ready_o(bulk_cmd_ready),
+    .cmd_valid_i(side_valid[SideBulk]),
+    .cmd_ready_o(side_ready[SideBulk]),
     .cmd_i(side_cmd),
-    .done_valid_o(bulk_done_valid),
-    .done_ready_i(bulk_done_ready),
-    .done_o(bulk_done),
+    .done_valid_o(side_done_valid[SideBulk]),
+    .done_ready_i(side_done_ready[SideBulk]),
+    .done_o(side_done[SideBulk]),
     .read_valid_o(bulk_read_valid),
     .read_ready_i(bulk_read_ready),
     .read_o(bulk_read),
@@ -414,50 +351,6 @@ module imd_node
     end
   end
 
-  // Route side commands by unit
-  logic side_to_scope;
-  logic side_to_wait;
-
-  assign side_to_scope = side_cmd.op inside {OpFenceRel, OpFenceAcq, OpCbarArrive, OpCbarWait};
-  assign side_to_wait = (side_cmd.op == OpTxbarWait);
-  assign scope_cmd_valid = side_valid && side_to_scope;
-  assign wait_cmd_valid = side_valid && side_to_wait;
-  assign bulk_cmd_valid = side_valid && !side_to_scope && !side_to_wait;
-  assign side_ready = side_to_scope ? scope_cmd_ready :
-      side_to_wait ? wait_cmd_ready : bulk_cmd_ready;
-
-  // Merge completions round-robin; every completion is a single beat
-  localparam int unsigned DoneSources = 3;
-
-  logic  [DoneSources-1:0] done_valid;
-  logic  [DoneSources-1:0] done_grant;
-  wrsp_t [DoneSources-1:0] done_beat;
-
-  assign done_valid = {bulk_done_valid, wake_done_valid, scope_done_valid};
-  assign done_beat = {bulk_done, wake_done, scope_done};
-
-  imd_rr_arb #(
-      .Requesters(DoneSources)
-  ) u_done_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .request_i(done_valid),
-      .advance_i(side_done_valid && side_done_ready),
-      .grant_o  (done_grant)
-  );
-
-  assign side_done_valid = (done_valid != '0);
-  assign {bulk_done_ready, wake_done_ready, scope_done_ready} =
-      side_done_ready ? done_grant : '0;
-  always_comb begin
-    side_done = '0;
-    for (int source = 0; source < DoneSources; source++) begin
-      if (done_grant[source]) begin
-        side_done = done_beat[source];
-      end
-    end
-  end
-
   assign local_write = lmem_req_valid_i && lmem_req_ready_o && lmem_req_i.write;
 
   // Scope unit
@@ -469,12 +362,12 @@ module imd_node
       .rst_n               (rst_n),
       .node_id_i           (node_id_i),
       .node_cfg_i          (node_cfg_i),
-      .cmd_valid_i         (scope_cmd_valid),
-      .cmd_ready_o         (scope_cmd_ready),
+      .cmd_valid_i         (side_valid[SideScope]),
+      .cmd_ready_o         (side_ready[SideScope]),
       .cmd_i               (side_cmd),
-      .done_valid_o        (scope_done_valid),
-      .done_ready_i        (scope_done_ready),
-      .done_o              (scope_done),
+      .done_valid_o        (side_done_valid[SideScope]),
+      .done_ready_i        (side_done_ready[SideScope]),
+      .done_o              (side_done[SideScope]),
       .epoch_o             (epoch),
       .write_sent_i        (write_sent),
       .write_sent_dest_i   (write_sent_dest),
@@ -514,6 +407,20 @@ module imd_node
   assign quiet_o = agent_idle && scope_idle && bulk_idle;
   assign target_idle_o = target_idle;
 
+  // Register the merged waits, so the watchdog's inputs come from flops
+  logic [Warps-1:0] wait_busy_q;
+  logic [Warps-1:0] wait_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_busy_q  <= '0;
+      wait_start_q <= '0;
+    end else begin
+      wait_busy_q  <= cbar_wait_busy | wait_busy;
+      wait_start_q <= cbar_wait_start | wait_start;
+    end
+  end
+
   always_comb begin
     watch_o               = '0;
     watch_o.tracker_busy  = tracker_busy;
@@ -522,32 +429,36 @@ module imd_node
     watch_o.copy_start    = copy_start;
     watch_o.fence_busy    = fence_busy;
     watch_o.fence_start   = fence_start;
-    watch_o.wait_busy     = cbar_wait_busy | wait_busy;
-    watch_o.wait_start    = cbar_wait_start | wait_start;
+    watch_o.wait_busy     = wait_busy_q;
+    watch_o.wait_start    = wait_start_q;
   end
 
 
 `ifndef SYNTHESIS
   localparam logic [MaxSms-1:0] ClusterMask = MaxSms'((2 ** Sms) - 1);
 
+  logic link_bulk;
+
+  assign link_bulk = (req_out_channel_o == 1'(ChannelBulk));
+
   ordered_dest_onehot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   req_out_valid_o && !send_bulk |-> $onehot(req_out_dest_o));
+                   req_out_valid_o && !link_bulk |-> $onehot(req_out_dest_o));
   bulk_dest_in_cluster_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   req_out_valid_o && send_bulk |-> req_out_dest_o != '0 &&
+                   req_out_valid_o && link_bulk |-> req_out_dest_o != '0 &&
                    (req_out_flit_o.dest & ~ClusterMask) == '0);
   bulk_unicast_without_mcast_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   req_out_valid_o && send_bulk && !Cfg.mcast |-> $onehot(req_out_dest_o));
-  one_channel_sent_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(agent_net_valid && agent_net_ready && bulk_net_valid && bulk_net_ready));
+                   req_out_valid_o && link_bulk && !Cfg.mcast |-> $onehot(req_out_dest_o));
   rsp_dest_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rsp_out_valid_o |-> int'(target_rsp_flit.dest) < Sms);
-  side_done_single_beat_a :
-  assert property (@(posedge clk) disable iff (!rst_n) side_done_valid |-> side_done.last);
+  for (genvar unit = 0; unit < SideUnits; unit++) begin : g_side_a
+    side_done_single_beat_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     side_done_valid[unit] |-> side_done[unit].last);
+  end
 
   // Keep a shadow of the writes in flight, taken from the flits themselves and applied one cycle
   // late to line up with the scope unit's counters, plus the copies counted by the bulk engine
@@ -564,15 +475,16 @@ module imd_node
   shadow_t     shadow_new;
   logic        shadow_send;
 
-  assign shadow_send = (agent_net_valid && agent_net_ready) || (own_valid && own_ready);
+  // Take each ordered or own-rank flit as it leaves the agent's queue, where the agent counts it
+  assign shadow_send = u_req_agent.sent;
 
   always_comb begin
     shadow_new = '0;
     if (shadow_send) begin
-      shadow_new.write = (agent_net_flit.op != ReqLoad);
-      shadow_new.epoch = agent_net_flit.epoch;
+      shadow_new.write = (u_req_agent.sent_flit.op != ReqLoad);
+      shadow_new.epoch = u_req_agent.sent_flit.epoch;
       for (int dest = 0; dest < MaxSms; dest++) begin
-        if (agent_net_flit.dest[dest]) shadow_new.dest = SmW'(dest);
+        if (u_req_agent.sent_flit.dest[dest]) shadow_new.dest = SmW'(dest);
       end
     end
   end
@@ -596,7 +508,7 @@ module imd_node
         end
       end
       if (shadow_send) begin
-        shadow_tag[agent_net_flit.tag] <= shadow_new;
+        shadow_tag[u_req_agent.sent_flit.tag] <= shadow_new;
       end
       shadow_sent  <= shadow_new;
       shadow_acked <= (rsp_in_valid_i && (rsp_in_flit_i.kind != RspBulkAck)) ?

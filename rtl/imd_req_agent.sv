@@ -2,6 +2,7 @@
 
 module imd_req_agent
   import imd_pkg::*;
+  import imd_req_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
     parameter type issue_beat_t = imd_pkg::issue_beat_t,
@@ -24,10 +25,15 @@ module imd_req_agent
     output logic                          wrsp_valid_o,
     input  logic                          wrsp_ready_i,
     output wrsp_t                         wrsp_o,
-    // Ordered request channel
-    output logic                          net_valid_o,
-    input  logic                          net_ready_i,
-    output req_flit_t                     net_flit_o,
+    // Bulk channel from the bulk engine
+    input  logic                          bulk_valid_i,
+    output logic                          bulk_ready_o,
+    input  req_flit_t                     bulk_flit_i,
+    // Request link, both channels
+    output logic                          link_valid_o,
+    output logic                          link_channel_o,
+    output req_flit_t                     link_flit_o,
+    input  logic        [ReqChannels-1:0] link_credit_i,
     // Own-rank flits into the local queue
     output logic                          own_valid_o,
     input  logic                          own_ready_i,
@@ -37,12 +43,12 @@ module imd_req_agent
     input  logic                          rsp_valid_i,
     input  rsp_flit_t                     rsp_flit_i,
     // Instructions for other units and their completions
-    output logic                          side_valid_o,
-    input  logic                          side_ready_i,
+    output logic        [  SideUnits-1:0] side_valid_o,
+    input  logic        [  SideUnits-1:0] side_ready_i,
     output issue_cmd_t                    side_cmd_o,
-    input  logic                          side_done_valid_i,
-    output logic                          side_done_ready_o,
-    input  wrsp_t                         side_done_i,
+    input  logic        [  SideUnits-1:0] side_done_valid_i,
+    output logic        [  SideUnits-1:0] side_done_ready_o,
+    input  wrsp_t       [  SideUnits-1:0] side_done_i,
     // Scope accounting
     input  logic                          epoch_i,
     output logic                          write_sent_o,
@@ -68,73 +74,82 @@ module imd_req_agent
   localparam int unsigned InjectCountW = $clog2(InjectDepth + 1);
   localparam int unsigned FlightW = $clog2(MaxTrackers + 1);
 
-  typedef struct packed {
-    logic           own;
-    logic           write;
-    logic [SmW-1:0] dest;
-    req_flit_t      flit;
-  } inject_t;
-
   // Coalescer to tracker
-  logic                         alloc_valid;
-  logic      [   TagW-1:0]      alloc_tag;
-  logic                         alloc;
-  logic                         alloc_posted;
-  logic                         alloc_write;
-  logic                         note;
-  logic      [   TagW-1:0]      note_tag;
-  logic      [OffsetW-1:0]      note_offset;
+  logic                             alloc_valid;
+  logic        [     TagW-1:0]      alloc_tag;
+  logic                             alloc;
+  logic                             alloc_posted;
+  logic                             alloc_write;
+  logic                             note;
+  logic        [     TagW-1:0]      note_tag;
+  logic        [  OffsetW-1:0]      note_offset;
 
   // Coalescer to injection queue
-  logic                         flit_room;
-  logic                         drained;
-  logic                         flit_valid;
-  req_flit_t                    flit;
-  logic                         flit_own;
-  logic                         flit_write;
-  logic      [    SmW-1:0]      flit_dest;
+  logic                             flit_room;
+  logic                             drained;
+  logic                             flit_valid;
+  req_flit_t                        flit;
+  logic                             flit_own;
+  logic                             flit_write;
+  logic        [      SmW-1:0]      flit_dest;
 
   // Coalescer to reassembly
-  logic                         ctx_valid;
-  logic                         ctx_ready;
-  op_e                          ctx_op;
-  logic      [  WarpW-1:0]      ctx_warp;
-  logic      [        2:0]      ctx_size;
-  logic      [        1:0]      ctx_last_beat;
-  logic                         ctx_has_flits;
-  status_e   [  Lanes-1:0]      ctx_lane_status;
-  logic      [  Lanes-1:0][4:0] ctx_lane_offset;
-  logic                         walk_valid;
-  logic      [   TagW-1:0]      walk_tag;
-  logic      [  Lanes-1:0]      walk_lanes;
-  logic                         walk_last;
+  logic                             ctx_valid;
+  logic                             ctx_ready;
+  op_e                              ctx_op;
+  logic        [    WarpW-1:0]      ctx_warp;
+  logic        [          2:0]      ctx_size;
+  logic        [          1:0]      ctx_last_beat;
+  logic                             ctx_has_flits;
+  status_e     [    Lanes-1:0]      ctx_lane_status;
+  logic        [    Lanes-1:0][4:0] ctx_lane_offset;
+  logic                             walk_valid;
+  logic        [     TagW-1:0]      walk_tag;
+  logic        [    Lanes-1:0]      walk_lanes;
+  logic                             walk_last;
 
   // Errors and state
-  logic                         local_err_valid;
-  logic                         local_err_ready;
-  status_e                      local_err_status;
-  logic      [OffsetW-1:0]      local_err_offset;
-  logic                         posted_err;
-  logic      [    SmW-1:0]      posted_err_source;
-  status_e                      posted_err_status;
-  logic      [OffsetW-1:0]      posted_err_offset;
-  logic                         own_pending;
-  logic                         coalesce_idle;
-  logic                         tracker_idle;
-  logic                         reassemble_idle;
+  logic                             local_err_valid;
+  logic                             local_err_ready;
+  status_e                          local_err_status;
+  logic        [  OffsetW-1:0]      local_err_offset;
+  logic                             posted_err;
+  logic                             posted_err_next;
+  logic        [      SmW-1:0]      posted_err_source;
+  logic        [  OffsetW-1:0]      posted_err_offset;
+  logic                             own_pending;
+  logic                             own_accept;
+  logic                             coalesce_idle;
+  logic                             tracker_idle;
+  logic                             reassemble_idle;
 
-  logic                         read_done;
+  logic                             read_done;
 
-  // Issue port after the copy limit
-  logic                         coalesce_valid;
-  logic                         coalesce_ready;
-  logic                         copy_refused;
+  // Issue port after the skid register and the copy limit
+  logic                             enable_q;
+  logic                             issue_take;
+  logic                             skid_valid_q;
+  issue_beat_t                      skid_beat_q;
+  logic                             beat_valid;
+  logic                             beat_ready;
+  issue_beat_t                      beat;
+  logic                             coalesce_valid;
+  logic                             coalesce_ready;
+
+  // Side commands and merged completions
+  logic        [SideUnits-1:0]      side_valid;
+  logic                             side_ready;
+  logic                             done_valid;
+  logic                             done_ready;
+  wrsp_t                            done;
+  logic                             done_pushed;
+  logic                             done_idle;
 
   // Reassembly to tracker
-  logic      [   TagW-1:0]      query_tag;
-  logic                         query_responded;
-  logic                         free;
-  logic      [   TagW-1:0]      free_tag;
+  logic        [     TagW-1:0]      query_tag;
+  logic                             query_responded;
+  logic                             free;
+  logic        [     TagW-1:0]      free_tag;
 
   imd_req_coalesce #(
       .Cfg         (Cfg),
@@ -145,11 +160,11 @@ module imd_req_agent
       .rst_n             (rst_n),
       .node_id_i         (node_id_i),
       .node_cfg_i        (node_cfg_i),
-      .enable_i          (enable_i),
+      .enable_i          (enable_q),
       .epoch_i           (epoch_i),
       .issue_valid_i     (coalesce_valid),
       .issue_ready_o     (coalesce_ready),
-      .issue_beat_i      (issue_beat_i),
+      .issue_beat_i      (beat),
       .alloc_valid_i     (alloc_valid),
       .alloc_tag_i       (alloc_tag),
       .alloc_o           (alloc),
@@ -178,14 +193,15 @@ module imd_req_agent
       .walk_tag_o        (walk_tag),
       .walk_lanes_o      (walk_lanes),
       .walk_last_o       (walk_last),
-      .side_valid_o      (side_valid_o),
-      .side_ready_i      (side_ready_i),
+      .side_valid_o      (side_valid),
+      .side_ready_i      (side_ready),
       .side_cmd_o        (side_cmd_o),
       .local_err_valid_o (local_err_valid),
       .local_err_ready_i (local_err_ready),
       .local_err_status_o(local_err_status),
       .local_err_offset_o(local_err_offset),
       .own_pending_o     (own_pending),
+      .own_accept_o      (own_accept),
       .idle_o            (coalesce_idle)
   );
 
@@ -213,8 +229,8 @@ module imd_req_agent
       .write_acked_source_o(write_acked_source_o),
       .write_acked_epoch_o (write_acked_epoch_o),
       .posted_err_o        (posted_err),
+      .posted_err_next_o   (posted_err_next),
       .posted_err_source_o (posted_err_source),
-      .posted_err_status_o (posted_err_status),
       .posted_err_offset_o (posted_err_offset),
       .busy_o              (tracker_busy_o),
       .start_o             (tracker_start_o),
@@ -247,9 +263,9 @@ module imd_req_agent
       .query_responded_i(query_responded),
       .free_o           (free),
       .free_tag_o       (free_tag),
-      .side_done_valid_i(side_done_valid_i),
-      .side_done_ready_o(side_done_ready_o),
-      .side_done_i      (side_done_i),
+      .side_done_valid_i(done_valid),
+      .side_done_ready_o(done_ready),
+      .side_done_i      (done),
       .wrsp_valid_o     (wrsp_valid_o),
       .wrsp_ready_i     (wrsp_ready_i),
       .wrsp_o           (wrsp_o),
@@ -257,90 +273,146 @@ module imd_req_agent
       .idle_o           (reassemble_idle)
   );
 
-  // Count copies from the command beat to the completion beat
+  // Merge the side units' completions
+  imd_req_done #(
+      .wrsp_t(wrsp_t)
+  ) u_done (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .done_valid_i  (side_done_valid_i),
+      .done_ready_o  (side_done_ready_o),
+      .done_i        (side_done_i),
+      .merged_valid_o(done_valid),
+      .merged_ready_i(done_ready),
+      .merged_o      (done),
+      .pushed_o      (done_pushed),
+      .idle_o        (done_idle)
+  );
+
+  // Steer side commands by unit
+  assign side_valid_o = side_valid;
+  assign side_ready   = (side_ready_i & side_valid) != '0;
+
+  // Take issue beats behind a registered ready. A beat that the coalescer refuses waits in the
+  // skid register, so the ready never depends on the beat. While 8 copies are counted, a command
+  // beat is first seen waiting for one cycle, and it is taken in the next unless it is a copy.
   localparam int unsigned CopyCountW = $clog2(Copies + 1);
 
   logic                  command_next;
+  logic                  command_next_d;
   logic                  copy_taken;
   logic                  copy_done;
   logic [CopyCountW-1:0] copies_open;
+  logic [CopyCountW-1:0] copies_open_d;
+  logic                  copies_full_q;
+  logic                  seen_other_q;
 
-  assign copy_taken = issue_valid_i && issue_ready_o && command_next
-      && (issue_beat_i.cmd.op == OpBulk);
-  assign copy_done = side_done_valid_i && side_done_ready_o && (side_done_i.op == OpBulk);
+  assign issue_ready_o = enable_q && !skid_valid_q && (!copies_full_q || seen_other_q);
+  assign issue_take = issue_valid_i && issue_ready_o;
+  assign beat_valid = skid_valid_q || issue_take;
+  assign beat = skid_valid_q ? skid_beat_q : issue_beat_i;
+  assign coalesce_valid = beat_valid;
+  assign beat_ready = coalesce_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      command_next <= 1'b1;
-      copies_open  <= '0;
+      enable_q     <= 1'b0;
+      skid_valid_q <= 1'b0;
+      seen_other_q <= 1'b0;
     end else begin
-      if (issue_valid_i && issue_ready_o) begin
-        command_next <= issue_beat_i.last;
+      enable_q <= enable_i;
+      if (issue_take && !beat_ready) begin
+        skid_valid_q <= 1'b1;
+      end else if (beat_ready) begin
+        skid_valid_q <= 1'b0;
       end
-      copies_open <= copies_open + CopyCountW'(copy_taken) - CopyCountW'(copy_done);
+      seen_other_q <= issue_valid_i && !issue_take && (issue_beat_i.cmd.op != OpBulk);
     end
   end
 
-  // Hold a ninth copy at the issue port
-  assign copy_refused = command_next && (issue_beat_i.cmd.op == OpBulk)
-      && (copies_open >= CopyCountW'(Copies));
-  assign coalesce_valid = issue_valid_i && !copy_refused;
-  assign issue_ready_o = coalesce_ready && !copy_refused;
+  always_ff @(posedge clk) begin
+    if (issue_take && !beat_ready) begin
+      skid_beat_q <= issue_beat_i;
+    end
+  end
 
-  // Queue flits for injection in program order across both outputs
-  inject_t                    inject_in;
-  inject_t                    head;
-  logic                       head_valid;
-  logic                       head_ready;
-  logic                       inject_push_ready;
-  logic    [InjectCountW-1:0] inject_count;
-  logic                       inject;
+  // Count copies from the command beat to the completion beat
+  assign copy_taken = beat_valid && beat_ready && command_next && (beat.cmd.op == OpBulk);
+  assign copy_done = done_valid && done_ready && (done.op == OpBulk);
+  assign command_next_d = (beat_valid && beat_ready) ? beat.last : command_next;
+  assign copies_open_d = copies_open + CopyCountW'(copy_taken) - CopyCountW'(copy_done);
 
-  assign inject_in = '{own: flit_own, write: flit_write, dest: flit_dest, flit: flit};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_next  <= 1'b1;
+      copies_open   <= '0;
+      copies_full_q <= 1'b0;
+    end else begin
+      command_next  <= command_next_d;
+      copies_open   <= copies_open_d;
+      copies_full_q <= command_next_d && (copies_open_d >= CopyCountW'(Copies));
+    end
+  end
 
-  imd_fifo #(
-      .entry_t(inject_t),
-      .Depth  (InjectDepth)
-  ) u_inject (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid_i(flit_valid),
-      .push_ready_o(inject_push_ready),
-      .push_data_i (inject_in),
-      .pop_valid_o (head_valid),
-      .pop_ready_i (head_ready),
-      .pop_data_o  (head),
-      .count_o     (inject_count)
+  // Send flits in program order to the link and the local queue
+  logic                         sent;
+  logic                         sent_write;
+  logic      [         SmW-1:0] sent_dest;
+  req_flit_t                    sent_flit;
+  logic      [InjectCountW-1:0] queued;
+  logic                         own_inside;
+  logic                         head_own;
+  logic      [         SmW-1:0] head_dest;
+
+  imd_req_send #(
+      .req_flit_t(req_flit_t),
+      .Depth     (InjectDepth)
+  ) u_send (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_valid_i  (flit_valid),
+      .push_own_i    (flit_own),
+      .push_write_i  (flit_write),
+      .push_dest_i   (flit_dest),
+      .push_flit_i   (flit),
+      .queued_o      (queued),
+      .drained_o     (drained),
+      .own_inside_o  (own_inside),
+      .head_own_o    (head_own),
+      .head_dest_o   (head_dest),
+      .hold_dest_i   (hold_dest_i),
+      .bulk_valid_i  (bulk_valid_i),
+      .bulk_ready_o  (bulk_ready_o),
+      .bulk_flit_i   (bulk_flit_i),
+      .link_valid_o  (link_valid_o),
+      .link_channel_o(link_channel_o),
+      .link_flit_o   (link_flit_o),
+      .link_credit_i (link_credit_i),
+      .own_valid_o   (own_valid_o),
+      .own_ready_i   (own_ready_i),
+      .own_flit_o    (own_flit_o),
+      .sent_o        (sent),
+      .sent_write_o  (sent_write),
+      .sent_dest_o   (sent_dest),
+      .sent_flit_o   (sent_flit)
   );
 
+  // Keep the whole sent flit for the node's checks, which read it by hierarchy
+  logic unused_sent;
+  assign unused_sent = ^sent_flit;
+
   // Leave room for the flit in the gather register and one more
-  assign flit_room = (inject_count <= InjectCountW'(InjectDepth - 2));
-  assign drained   = (inject_count == '0);
+  assign flit_room   = (queued <= InjectCountW'(InjectDepth - 2));
 
-  // Steer the head to the network or the local queue, holding flits to an exiting destination
-  logic held;
-
-  assign held = hold_dest_i[head.dest];
-  assign net_valid_o = head_valid && !head.own && !held;
-  assign own_valid_o = head_valid && head.own && !held;
-  assign net_flit_o = head.flit;
-  assign own_flit_o = head.flit;
-  assign head_ready = !held && (head.own ? own_ready_i : net_ready_i);
-  assign inject = head_valid && head_ready;
-
-  // Count own-rank flits still inside the agent
-  logic [InjectCountW-1:0] own_queued;
-
+  // Register the local port hold. It rises only when a command beat with own-rank lanes is
+  // accepted, so that beat sets it at once, and it falls one cycle late.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_queued <= '0;
+      own_hold_o <= 1'b0;
     end else begin
-      own_queued <= own_queued + InjectCountW'(flit_valid && flit_own) -
-          InjectCountW'(inject && head.own);
+      own_hold_o <= own_pending || own_inside || own_accept;
     end
   end
-
-  assign own_hold_o = own_pending || (own_queued != '0);
 
   // Report injected writes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -349,9 +421,9 @@ module imd_req_agent
       write_sent_dest_o  <= '0;
       write_sent_epoch_o <= 1'b0;
     end else begin
-      write_sent_o       <= inject && head.write;
-      write_sent_dest_o  <= head.dest;
-      write_sent_epoch_o <= head.flit.epoch;
+      write_sent_o       <= sent && sent_write;
+      write_sent_dest_o  <= sent_dest;
+      write_sent_epoch_o <= sent_flit.epoch;
     end
   end
 
@@ -366,7 +438,7 @@ module imd_req_agent
     end
   end
 
-  // Count requests in flight per destination, from injection to response
+  // Count requests in flight per destination, from sending to response
   logic [MaxSms-1:0][FlightW-1:0] in_flight;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -375,33 +447,31 @@ module imd_req_agent
       busy_dest_o <= '0;
     end else begin
       for (int dest = 0; dest < MaxSms; dest++) begin
-        logic sent;
+        logic going;
         logic answered;
-        sent = inject && (head.dest == SmW'(dest));
+        going = sent && (sent_dest == SmW'(dest));
         answered = rsp_valid_i && (rsp_flit_i.kind != RspBulkAck) &&
             (rsp_flit_i.source == SmW'(dest));
-        in_flight[dest] <= in_flight[dest] + FlightW'(sent) - FlightW'(answered);
-        busy_dest_o[dest] <= (in_flight[dest] != '0) || sent ||
-            ((head_valid && head.own) && (head.dest == SmW'(dest)));
+        in_flight[dest] <= in_flight[dest] + FlightW'(going) - FlightW'(answered);
+        busy_dest_o[dest] <= (in_flight[dest] != '0) || going ||
+            (head_own && (head_dest == SmW'(dest)));
       end
     end
   end
 
-  // Give the scope unit the status of each posted failure, acknowledgments first
-  assign posted_fail_o = posted_err || (local_err_valid && local_err_ready);
-  assign posted_fail_status_o = posted_err ? posted_err_status : local_err_status;
-
   // Hold a lane failure until the error port is free, so the coalescer sees a registered ready
   logic               local_err_pending;
   logic [OffsetW-1:0] local_err_pending_offset;
+  logic               local_err_take;
 
   assign local_err_ready = !local_err_pending;
+  assign local_err_take  = local_err_valid && local_err_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       local_err_pending        <= 1'b0;
       local_err_pending_offset <= '0;
-    end else if (local_err_valid && local_err_ready) begin
+    end else if (local_err_take) begin
       local_err_pending        <= 1'b1;
       local_err_pending_offset <= local_err_offset;
     end else if (!posted_err) begin
@@ -409,8 +479,24 @@ module imd_req_agent
     end
   end
 
-  // Report posted-write errors, acknowledgments ahead of lane failures
+  // Give the scope unit the status of each posted failure, acknowledgments first, in the cycle
+  // the acknowledgment is counted. A lane failure reaches it one cycle after the coalescer starts
+  // the instruction, which is ahead of any later fence.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_fail_o        <= 1'b0;
+      posted_fail_status_o <= StOk;
+    end else begin
+      posted_fail_o <= posted_err_next || local_err_take;
+      if (posted_err_next) begin
+        posted_fail_status_o <= rsp_flit_i.status;
+      end else if (local_err_take) begin
+        posted_fail_status_o <= local_err_status;
+      end
+    end
+  end
 
+  // Report posted-write errors, acknowledgments ahead of lane failures
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_o <= '0;
@@ -430,39 +516,48 @@ module imd_req_agent
     end
   end
 
-  assign idle_o = coalesce_idle && drained && tracker_idle && reassemble_idle && !local_err_pending;
+  // Register idle. Work arrives only through the issue port and the completion queues, so a beat
+  // or completion taken in this cycle clears it at once.
+  logic idle_now;
+
+  assign idle_now = coalesce_idle && drained && tracker_idle && reassemble_idle && done_idle &&
+      !local_err_pending && !skid_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_o <= 1'b0;
+    end else begin
+      idle_o <= idle_now && !issue_take && !done_pushed;
+    end
+  end
 
 `ifndef SYNTHESIS
-  net_stable_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   net_valid_o && !net_ready_i |=> (net_valid_o || held) && $stable(
-      net_flit_o
-  ));
-  own_stable_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   own_valid_o && !own_ready_i |=> (own_valid_o || held) && $stable(
-      own_flit_o
-  ));
   in_flight_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rsp_valid_i && (rsp_flit_i.kind != RspBulkAck) |->
                    in_flight[rsp_flit_i.source] != '0);
-  inject_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) flit_valid |-> inject_push_ready);
-  own_count_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) own_queued <= InjectCountW'(InjectDepth));
   rsp_names_this_node_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rsp_valid_i && rsp_flit_i.kind != RspBulkAck |-> rsp_flit_i.dest == node_id_i);
   flit_from_this_node_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   head_valid |-> head.flit.source == node_id_i && $onehot(
-      head.flit.dest
+                   sent |-> sent_flit.source == node_id_i && $onehot(
+      sent_flit.dest
   ));
   own_flit_to_this_node_a :
-  assert property (@(posedge clk) disable iff (!rst_n) own_valid_o |-> head.flit.dest[node_id_i]);
+  assert property (@(posedge clk) disable iff (!rst_n) own_valid_o |-> own_flit_o.dest[node_id_i]);
+  skid_only_when_refused_a :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> !issue_ready_o);
   not_ready_before_enable_a :
   assert property (@(posedge clk) disable iff (!rst_n) !enable_i |-> !issue_ready_o);
+  ninth_copy_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   copy_taken |-> copies_open < CopyCountW'(Copies));
+  issue_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   issue_valid_i && !issue_ready_o |=> issue_valid_i && $stable(
+      issue_beat_i
+  ));
   copies_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) copies_open <= CopyCountW'(Copies));
   copy_done_counted_a :

@@ -8,59 +8,60 @@ module imd_req_coalesce
     parameter type issue_beat_t = imd_pkg::issue_beat_t,
     parameter type req_flit_t = imd_pkg::req_flit_t
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic        [    SmW-1:0]      node_id_i,
-    input  node_cfg_t                      node_cfg_i,
-    input  logic                           enable_i,
-    input  logic                           epoch_i,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic        [      SmW-1:0]      node_id_i,
+    input  node_cfg_t                        node_cfg_i,
+    input  logic                             enable_i,
+    input  logic                             epoch_i,
     // Warp issue
-    input  logic                           issue_valid_i,
-    output logic                           issue_ready_o,
-    input  issue_beat_t                    issue_beat_i,
+    input  logic                             issue_valid_i,
+    output logic                             issue_ready_o,
+    input  issue_beat_t                      issue_beat_i,
     // Tracker allocation
-    input  logic                           alloc_valid_i,
-    input  logic        [   TagW-1:0]      alloc_tag_i,
-    output logic                           alloc_o,
-    output logic                           alloc_posted_o,
-    output logic                           alloc_write_o,
-    output logic                           note_o,
-    output logic        [   TagW-1:0]      note_tag_o,
-    output logic        [OffsetW-1:0]      note_offset_o,
+    input  logic                             alloc_valid_i,
+    input  logic        [     TagW-1:0]      alloc_tag_i,
+    output logic                             alloc_o,
+    output logic                             alloc_posted_o,
+    output logic                             alloc_write_o,
+    output logic                             note_o,
+    output logic        [     TagW-1:0]      note_tag_o,
+    output logic        [  OffsetW-1:0]      note_offset_o,
     // Flits toward the injection queue
-    input  logic                           flit_room_i,
-    input  logic                           drained_i,
-    output logic                           flit_valid_o,
-    output req_flit_t                      flit_o,
-    output logic                           flit_own_o,
-    output logic                           flit_write_o,
-    output logic        [    SmW-1:0]      flit_dest_o,
+    input  logic                             flit_room_i,
+    input  logic                             drained_i,
+    output logic                             flit_valid_o,
+    output req_flit_t                        flit_o,
+    output logic                             flit_own_o,
+    output logic                             flit_write_o,
+    output logic        [      SmW-1:0]      flit_dest_o,
     // Completion context of a load or atomic instruction
-    output logic                           ctx_valid_o,
-    input  logic                           ctx_ready_i,
-    output op_e                            ctx_op_o,
-    output logic        [  WarpW-1:0]      ctx_warp_o,
-    output logic        [        2:0]      ctx_size_o,
-    output logic        [        1:0]      ctx_last_beat_o,
-    output logic                           ctx_has_flits_o,
-    output status_e     [  Lanes-1:0]      ctx_lane_status_o,
-    output logic        [  Lanes-1:0][4:0] ctx_lane_offset_o,
+    output logic                             ctx_valid_o,
+    input  logic                             ctx_ready_i,
+    output op_e                              ctx_op_o,
+    output logic        [    WarpW-1:0]      ctx_warp_o,
+    output logic        [          2:0]      ctx_size_o,
+    output logic        [          1:0]      ctx_last_beat_o,
+    output logic                             ctx_has_flits_o,
+    output status_e     [    Lanes-1:0]      ctx_lane_status_o,
+    output logic        [    Lanes-1:0][4:0] ctx_lane_offset_o,
     // Lanes served by each load or atomic flit
-    output logic                           walk_valid_o,
-    output logic        [   TagW-1:0]      walk_tag_o,
-    output logic        [  Lanes-1:0]      walk_lanes_o,
-    output logic                           walk_last_o,
+    output logic                             walk_valid_o,
+    output logic        [     TagW-1:0]      walk_tag_o,
+    output logic        [    Lanes-1:0]      walk_lanes_o,
+    output logic                             walk_last_o,
     // Instructions for other units
-    output logic                           side_valid_o,
-    input  logic                           side_ready_i,
-    output issue_cmd_t                     side_cmd_o,
+    output logic        [SideUnits-1:0]      side_valid_o,
+    input  logic                             side_ready_i,
+    output issue_cmd_t                       side_cmd_o,
     // Lane failures of posted instructions
-    output logic                           local_err_valid_o,
-    input  logic                           local_err_ready_i,
-    output status_e                        local_err_status_o,
-    output logic        [OffsetW-1:0]      local_err_offset_o,
-    output logic                           own_pending_o,
-    output logic                           idle_o
+    output logic                             local_err_valid_o,
+    input  logic                             local_err_ready_i,
+    output status_e                          local_err_status_o,
+    output logic        [  OffsetW-1:0]      local_err_offset_o,
+    output logic                             own_pending_o,
+    output logic                             own_accept_o,
+    output logic                             idle_o
 );
 
   localparam int unsigned Buffers = 2;
@@ -98,6 +99,7 @@ module imd_req_coalesce
   logic       [Buffers-1:0][Lanes-1:0]            buf_residual;
 
   logic                                           fill;
+  logic                                           side_q_valid;
   logic                                           filling;
   logic                                           work;
   logic                                           setup_go;
@@ -246,7 +248,7 @@ module imd_req_coalesce
 
   assign work_cmd = buf_cmd[work];
   assign work_ready = buf_busy[work] && buf_full[work] && buf_setup[work] && !buf_selected[work]
-      && !side_valid_o;
+      && !side_q_valid;
   assign work_memory = is_memory(work_cmd.op);
   assign work_side = is_side(work_cmd.op);
   assign work_posted = is_posted(work_cmd.op);
@@ -419,21 +421,21 @@ module imd_req_coalesce
   // Side port
   // ---------------------------------------------------------------------------
 
-  logic side_q_valid;
-
+  // Keep one valid per unit, so the unit's valid comes straight from a register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       side_q_valid <= 1'b0;
+      side_valid_o <= '0;
       side_cmd_o   <= '0;
     end else if (fire_side) begin
       side_q_valid <= 1'b1;
+      side_valid_o <= side_unit(work_cmd.op);
       side_cmd_o   <= work_cmd;
     end else if (side_ready_i) begin
       side_q_valid <= 1'b0;
+      side_valid_o <= '0;
     end
   end
-
-  assign side_valid_o = side_q_valid;
 
   // ---------------------------------------------------------------------------
   // Lane images
@@ -609,6 +611,7 @@ module imd_req_coalesce
   assign unused_launch = ^{node_cfg_i.live, node_cfg_i.rank, node_cfg_i.warps};
 
   assign own_pending_o = (buf_own != '0) || (flit_q_valid && flit_q_own);
+  assign own_accept_o = command_beat && in_own;
   assign idle_o = (buf_busy == '0) && !flit_q_valid && !side_q_valid;
 
 `ifndef SYNTHESIS
@@ -617,9 +620,14 @@ module imd_req_coalesce
                    issue_valid_i && !issue_ready_o |=> issue_valid_i && $stable(
       issue_beat_i
   ));
+  side_one_unit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   side_q_valid == (side_valid_o != '0) && $onehot0(
+      side_valid_o
+  ));
   side_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   side_valid_o && !side_ready_i |=> side_valid_o && $stable(
+                   side_q_valid && !side_ready_i |=> side_q_valid && $stable(
       side_cmd_o
   ));
   data_beats_bound_a :

@@ -26,6 +26,12 @@ package imd_req_pkg;
     return (size > 3'd4) ? '0 : ~((SubW'(1) << size) - SubW'(1));
   endfunction
 
+  // Units that take side commands and return their completions
+  localparam int unsigned SideUnits = 3;
+  localparam int unsigned SideScope = 0;
+  localparam int unsigned SideWait = 1;
+  localparam int unsigned SideBulk = 2;
+
   // Instruction classes
   function automatic bit is_txbar(op_e op);
     return op inside {OpTxbarExpect, OpTxbarArrive};
@@ -41,6 +47,19 @@ package imd_req_pkg;
 
   function automatic bit is_posted(op_e op);
     return op inside {OpStore, OpTxbarExpect, OpTxbarArrive};
+  endfunction
+
+  function automatic logic [SideUnits-1:0] side_unit(op_e op);
+    logic [SideUnits-1:0] unit;
+    unit = '0;
+    if (op inside {OpFenceRel, OpFenceAcq, OpCbarArrive, OpCbarWait}) begin
+      unit[SideScope] = 1'b1;
+    end else if (op == OpTxbarWait) begin
+      unit[SideWait] = 1'b1;
+    end else begin
+      unit[SideBulk] = 1'b1;
+    end
+    return unit;
   endfunction
 
 endpackage

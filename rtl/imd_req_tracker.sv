@@ -32,8 +32,8 @@ module imd_req_tracker
     output logic      [        SmW-1:0] write_acked_source_o,
     output logic                        write_acked_epoch_o,
     output logic                        posted_err_o,
+    output logic                        posted_err_next_o,
     output logic      [        SmW-1:0] posted_err_source_o,
-    output status_e                     posted_err_status_o,
     output logic      [    OffsetW-1:0] posted_err_offset_o,
     // Watchdog view
     output logic      [MaxTrackers-1:0] busy_o,
@@ -55,6 +55,8 @@ module imd_req_tracker
   status_e                             rsp_q_status;
   logic                                rsp_q_epoch;
   logic                                rsp_q_posted;
+  logic                                rsp_q_write;
+  logic    [    OffsetW-1:0]           rsp_q_offset;
 
   logic    [       IdxW-1:0]           alloc_index;
   logic    [       IdxW-1:0]           free_index;
@@ -96,12 +98,16 @@ module imd_req_tracker
   // Take every response except bulk acknowledgments, which name no tracker
   assign rsp_take = rsp_valid_i && (rsp_flit_i.kind != RspBulkAck);
 
-  // Register the response for the posted and write bookkeeping
+  // Register the response with its tracker's kind and offset for the posted and write bookkeeping
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_q_valid <= 1'b0;
+      rsp_q_valid  <= 1'b0;
+      rsp_q_posted <= 1'b0;
+      rsp_q_write  <= 1'b0;
     end else begin
-      rsp_q_valid <= rsp_take;
+      rsp_q_valid  <= rsp_take;
+      rsp_q_posted <= rsp_take && posted[rsp_index];
+      rsp_q_write  <= rsp_take && writes[rsp_index];
     end
   end
 
@@ -111,10 +117,9 @@ module imd_req_tracker
       rsp_q_source <= rsp_flit_i.source;
       rsp_q_status <= rsp_flit_i.status;
       rsp_q_epoch  <= rsp_flit_i.epoch;
+      rsp_q_offset <= offsets[rsp_index];
     end
   end
-
-  assign rsp_q_posted = posted[rsp_q_index];
 
   // Free posted trackers on their acknowledgment, the rest after reassembly
   always_comb begin
@@ -180,17 +185,24 @@ module imd_req_tracker
   assign query_responded_o = responded[query_tag_i[IdxW-1:0]];
 
   // Report acknowledged writes and failed posted writes
-  assign write_acked_o = rsp_q_valid && writes[rsp_q_index];
+  assign write_acked_o = rsp_q_write;
   assign write_acked_source_o = rsp_q_source;
   assign write_acked_epoch_o = rsp_q_epoch;
   assign posted_err_o = rsp_q_valid && rsp_q_posted && (rsp_q_status != StOk);
+  assign posted_err_next_o = rsp_take && posted[rsp_index] && (rsp_flit_i.status != StOk);
   assign posted_err_source_o = rsp_q_source;
-  assign posted_err_status_o = rsp_q_status;
-  assign posted_err_offset_o = offsets[rsp_q_index];
+  assign posted_err_offset_o = rsp_q_offset;
 
   assign idle_o = (busy == '0);
   assign busy_o = MaxTrackers'(busy);
-  assign start_o = MaxTrackers'(alloc_mask);
+  // Register the watchdog's start, in the cycle the tracker shows busy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_o <= '0;
+    end else begin
+      start_o <= MaxTrackers'(alloc_mask);
+    end
+  end
 
   // Ignore tag bits above the tracker count and payload fields read elsewhere
   logic unused_fields;

@@ -98,6 +98,8 @@ module imd_scope
 
   logic                          epoch;
   logic [       1:0][MaxSms-1:0] pending;
+  logic                          any_pending;
+  logic                          any_pending_next;
   logic [MaxSms-1:0]             active_ranks;
 
   imd_scope_count #(
@@ -120,7 +122,9 @@ module imd_scope
       .bulk_acked_i        (bulk_acked_i),
       .bulk_acked_source_i (bulk_acked_source_i),
       .bulk_acked_epoch_i  (bulk_acked_epoch_i),
-      .pending_o           (pending)
+      .pending_o           (pending),
+      .any_o               (any_pending),
+      .any_next_o          (any_pending_next)
   );
 
   assign epoch_o = epoch;
@@ -193,6 +197,7 @@ module imd_scope
 
   logic             cbar_phase;
   logic [Warps-1:0] parked;
+  logic             parked_any;
   logic [Warps-1:0] unparked;
   logic             park;
 
@@ -204,14 +209,24 @@ module imd_scope
     if (!rst_n) begin
       cbar_phase <= 1'b0;
       parked     <= '0;
+      parked_any <= 1'b0;
     end else begin
       cbar_phase <= node_cfg_i.live && (cbar_phase ^ cbar_release_i);
       parked     <= (cbar_release_i ? '0 : parked) | (park ? cmd_q_bit : '0);
+      parked_any <= (parked_any && !cbar_release_i) || park;
     end
   end
 
-  assign wait_busy_o  = parked;
-  assign wait_start_o = park ? cmd_q_bit : '0;
+  // Register the watchdog's start, in the cycle the wait shows parked
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_start_o <= '0;
+    end else begin
+      wait_start_o <= park ? cmd_q_bit : '0;
+    end
+  end
+
+  assign wait_busy_o = parked;
 
   // ---------------------------------------------------------------------------
   // Releases
@@ -219,6 +234,7 @@ module imd_scope
 
   rel_state_e             rel_state;
   logic       [Warps-1:0] rel_waiting;
+  logic                   rel_waiting_any;
   logic       [Warps-1:0] rel_waiting_arrive;
   scope_e                 rel_waiting_scope;
   logic       [Warps-1:0] rel_active;
@@ -238,7 +254,7 @@ module imd_scope
   logic       [Warps-1:0] rel_emit_onehot;
 
   // Enter the other epoch only once every count of it is zero
-  assign rel_flip = (rel_state == RelIdle) && ((rel_waiting != '0) || new_release) &&
+  assign rel_flip = (rel_state == RelIdle) && (rel_waiting_any || new_release) &&
       ((pending[!epoch] & active_ranks) == '0);
 
   assign rel_drained = (rel_active_scope == ScopeBlock) ?
@@ -251,6 +267,7 @@ module imd_scope
     if (!rst_n) begin
       rel_state          <= RelIdle;
       rel_waiting        <= '0;
+      rel_waiting_any    <= 1'b0;
       rel_waiting_arrive <= '0;
       rel_waiting_scope  <= ScopeBlock;
       rel_active         <= '0;
@@ -280,10 +297,12 @@ module imd_scope
             rel_waiting_scope, cmd_q_scope
         ) : rel_waiting_scope;
         rel_waiting <= '0;
+        rel_waiting_any <= 1'b0;
         rel_waiting_arrive <= '0;
         rel_state <= RelDrain;
       end else if (new_release) begin
         rel_waiting <= rel_waiting | cmd_q_bit;
+        rel_waiting_any <= 1'b1;
         rel_waiting_arrive <= rel_waiting_arrive | (new_arrive ? cmd_q_bit : '0);
         rel_waiting_scope <= (rel_waiting == '0) ? cmd_q_scope : wider(
             rel_waiting_scope, cmd_q_scope
@@ -362,6 +381,7 @@ module imd_scope
   acq_state_e             acq_state;
   logic       [Warps-1:0] acq_waiting;
   logic       [Warps-1:0] acq_waiting_group;
+  logic                   acq_waiting_any;
   logic                   acq_waiting_device;
   logic       [ReadW-1:0] acq_waiting_reads;
   logic       [Warps-1:0] acq_active;
@@ -395,6 +415,7 @@ module imd_scope
       acq_state          <= AcqIdle;
       acq_waiting        <= '0;
       acq_waiting_group  <= '0;
+      acq_waiting_any    <= 1'b0;
       acq_waiting_device <= 1'b0;
       acq_waiting_reads  <= '0;
       acq_active         <= '0;
@@ -411,11 +432,13 @@ module imd_scope
         acq_active_reads   <= acq_arrive ? read_started : acq_waiting_reads;
         acq_waiting        <= '0;
         acq_waiting_group  <= '0;
+        acq_waiting_any    <= 1'b0;
         acq_waiting_device <= 1'b0;
         acq_state          <= AcqReads;
       end else begin
         acq_waiting        <= acq_waiting | acq_new;
         acq_waiting_group  <= acq_waiting_group | unparked;
+        acq_waiting_any    <= acq_waiting_any || acq_arrive;
         acq_waiting_device <= acq_waiting_device || acq_new_device;
       end
       if (acq_arrive) begin
@@ -547,22 +570,42 @@ module imd_scope
   // Exit and watchdog
   // ---------------------------------------------------------------------------
 
-  logic fence_busy_q;
+  logic fence_busy;
+  logic idle;
+  logic rel_busy_next;
+  logic acq_busy_next;
+  logic fence_busy_next;
+  logic idle_next;
 
-  assign fence_busy_o = cmd_q_valid || (rel_state != RelIdle) || (rel_waiting != '0) ||
-      (acq_state != AcqIdle) || (acq_waiting != '0) || (acq_waiting_group != '0);
+  assign fence_busy = cmd_q_valid || (rel_state != RelIdle) || rel_waiting_any ||
+      (acq_state != AcqIdle) || acq_waiting_any;
+  assign idle = !fence_busy && !done_valid_o && !parked_any && !any_pending;
+
+  // Register the exit and watchdog view from the next state of every term, so each output has
+  // the value of the state it describes and comes straight from a flop
+  assign rel_busy_next = (rel_state == RelIdle) ? rel_flip :
+      !(rel_emit && rel_emit_take && (rel_active == rel_emit_onehot));
+  assign acq_busy_next = (acq_state == AcqIdle) ? acq_start :
+      !(acq_emit && acq_emit_take &&
+        (acq_emit_group ? (acq_active == '0) : (acq_active == acq_emit_onehot)));
+  assign fence_busy_next = cmd_valid_i || rel_busy_next || (!rel_flip &&
+      (rel_waiting_any || new_release)) || acq_busy_next || (!acq_start &&
+      (acq_waiting_any || acq_arrive));
+  assign idle_next = !fence_busy_next &&
+      !((acq_emit_take || rel_emit_take) || (done_valid_o && !done_ready_i)) &&
+      !((parked_any && !cbar_release_i) || park) && !any_pending_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fence_busy_q <= 1'b0;
+      fence_busy_o  <= 1'b0;
+      fence_start_o <= 1'b0;
+      idle_o        <= 1'b1;
     end else begin
-      fence_busy_q <= fence_busy_o;
+      fence_busy_o  <= fence_busy_next;
+      fence_start_o <= fence_busy_next && !fence_busy_o;
+      idle_o        <= idle_next;
     end
   end
-
-  assign fence_start_o = fence_busy_o && !fence_busy_q;
-  assign idle_o = !fence_busy_o && !done_valid_o && (parked == '0) &&
-      ((pending[0] | pending[1]) == '0);
 
   // Leave the rest of the launch state and the memory fields of a command to other units
   logic unused_fields;
@@ -570,6 +613,17 @@ module imd_scope
                            node_cfg_i.rank_map, cmd_i};
 
 `ifndef SYNTHESIS
+  view_matches_state_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fence_busy_o == fence_busy && idle_o == idle &&
+                   fence_start_o == (fence_busy && !$past(
+      fence_busy
+  )));
+  waiting_flags_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rel_waiting_any == (rel_waiting != '0) &&
+                   acq_waiting_any == ((acq_waiting | acq_waiting_group) != '0) &&
+                   parked_any == (parked != '0));
   one_outstanding_per_warp_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    cmd_q_valid |-> ((rel_waiting | rel_active | acq_waiting | acq_active |

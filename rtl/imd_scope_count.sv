@@ -29,7 +29,9 @@ module imd_scope_count
     input  logic [   SmW-1:0]             bulk_acked_source_i,
     input  logic                          bulk_acked_epoch_i,
     // Non-zero counters by epoch and physical destination
-    output logic [       1:0][MaxSms-1:0] pending_o
+    output logic [       1:0][MaxSms-1:0] pending_o,
+    output logic                          any_o,
+    output logic                          any_next_o
 );
 
   // A tracker, a local write or a copy each hold one count
@@ -81,30 +83,47 @@ module imd_scope_count
     end
   end
 
-  // Update the counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count <= '0;
-    end else begin
-      for (int epoch = 0; epoch < 2; epoch++) begin
-        for (int dest = 0; dest < Sms; dest++) begin
-          count[epoch][dest] <= count[epoch][dest] + CountW'(raise[epoch][dest]) -
-              CountW'(lower[epoch][dest]);
-        end
+  // Update the counters, with a register for each counter that is not zero
+  logic [1:0][Sms-1:0][CountW-1:0] count_next;
+  logic [1:0][Sms-1:0]             pending;
+
+  always_comb begin
+    for (int epoch = 0; epoch < 2; epoch++) begin
+      for (int dest = 0; dest < Sms; dest++) begin
+        count_next[epoch][dest] = count[epoch][dest] + CountW'(raise[epoch][dest]) -
+            CountW'(lower[epoch][dest]);
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count   <= '0;
+      pending <= '0;
+      any_o   <= 1'b0;
+    end else begin
+      count <= count_next;
+      for (int epoch = 0; epoch < 2; epoch++) begin
+        for (int dest = 0; dest < Sms; dest++) begin
+          pending[epoch][dest] <= (count_next[epoch][dest] != '0);
+        end
+      end
+      any_o <= (count_next != '0);
+    end
+  end
+
+  assign any_next_o = (count_next != '0);
 
   always_comb begin
     pending_o = '0;
     for (int epoch = 0; epoch < 2; epoch++) begin
-      for (int dest = 0; dest < Sms; dest++) begin
-        pending_o[epoch][dest] = (count[epoch][dest] != '0);
-      end
+      pending_o[epoch][Sms-1:0] = pending[epoch];
     end
   end
 
 `ifndef SYNTHESIS
+  pending_matches_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) any_o == (count != '0));
   for (genvar epoch = 0; epoch < 2; epoch++) begin : g_epoch_checks
     for (genvar dest = 0; dest < Sms; dest++) begin : g_dest_checks
       count_no_underflow_a :
@@ -131,9 +150,11 @@ module imd_scope_count
   acked_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    write_acked_i |-> int'(write_acked_source_i) < Sms);
+  localparam logic [MaxSms-1:0] InCluster = MaxSms'((64'd1 << Sms) - 64'd1);
+
   bulk_mask_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   bulk_count_i |-> (bulk_count_mask_i >> Sms) == '0);
+                   bulk_count_i |-> (bulk_count_mask_i & ~InCluster) == '0);
 `endif
 
 endmodule

@@ -15,11 +15,13 @@ module imd_xstart_req_agent_tb;
   logic                   wrsp_valid_o;
   logic [     MaxSms-1:0] busy_dest_o;
   logic [       ErrW-1:0] err_o;
-  logic                   net_valid_o;
+  logic                   bulk_ready_o;
+  logic                   link_valid_o;
+  logic                   link_channel_o;
   logic                   own_valid_o;
   logic                   own_hold_o;
-  logic                   side_valid_o;
-  logic                   side_done_ready_o;
+  logic [            2:0] side_valid_o;
+  logic [            2:0] side_done_ready_o;
   logic                   write_sent_o;
   logic                   write_acked_o;
   logic                   read_start_o;
@@ -44,9 +46,13 @@ module imd_xstart_req_agent_tb;
       .wrsp_valid_o        (wrsp_valid_o),
       .wrsp_ready_i        (1'b1),
       .wrsp_o              (),
-      .net_valid_o         (net_valid_o),
-      .net_ready_i         (1'b1),
-      .net_flit_o          (),
+      .bulk_valid_i        (1'b0),
+      .bulk_ready_o        (bulk_ready_o),
+      .bulk_flit_i         ('0),
+      .link_valid_o        (link_valid_o),
+      .link_channel_o      (link_channel_o),
+      .link_flit_o         (),
+      .link_credit_i       ('0),
       .own_valid_o         (own_valid_o),
       .own_ready_i         (1'b1),
       .own_flit_o          (),
@@ -54,9 +60,9 @@ module imd_xstart_req_agent_tb;
       .rsp_valid_i         (1'b0),
       .rsp_flit_i          ('0),
       .side_valid_o        (side_valid_o),
-      .side_ready_i        (1'b1),
+      .side_ready_i        ('1),
       .side_cmd_o          (),
-      .side_done_valid_i   (1'b0),
+      .side_done_valid_i   ('0),
       .side_done_ready_o   (side_done_ready_o),
       .side_done_i         ('0),
       .epoch_i             (1'b0),
@@ -81,11 +87,13 @@ module imd_xstart_req_agent_tb;
   task automatic check_outputs();
     check("issue_ready_o", 1, issue_ready_o);
     check("wrsp_valid_o", 1, wrsp_valid_o);
-    check("net_valid_o", 1, net_valid_o);
+    check("bulk_ready_o", 1, bulk_ready_o);
+    check("link_valid_o", 1, link_valid_o);
+    check("link_channel_o", 1, link_channel_o);
     check("own_valid_o", 1, own_valid_o);
     check("own_hold_o", 1, own_hold_o);
-    check("side_valid_o", 1, side_valid_o);
-    check("side_done_ready_o", 1, side_done_ready_o);
+    check("side_valid_o", 3, side_valid_o);
+    check("side_done_ready_o", 3, side_done_ready_o);
     check("write_sent_o", 1, write_sent_o);
     check("write_acked_o", 1, write_acked_o);
     check("read_start_o", 1, read_start_o);
