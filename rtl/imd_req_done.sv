@@ -20,8 +20,8 @@ module imd_req_done
     output logic                  idle_o
 );
 
-  // A completion is one beat without data, with one status for every lane, so only these fields
-  // are kept
+  // A completion is one beat without data, and every lane takes its status, so only these
+  // fields are kept
   typedef struct packed {
     op_e              op;
     logic [WarpW-1:0] warp;
@@ -118,8 +118,7 @@ module imd_req_done
     done_shape_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      done_valid_i[unit] |-> done_i[unit].last && (done_i[unit].beat == '0) &&
-                     (done_i[unit].data == '0) &&
-                     (done_i[unit].lane_status == {Lanes{done_i[unit].status}}));
+                     (done_i[unit].data == '0));
     done_stable_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      done_valid_i[unit] && !done_ready_o[unit] |=> done_valid_i[unit]);

@@ -500,6 +500,7 @@ module imd_scope
   assign acq_emit_take = can_load && acq_emit && (prefer_acq || !rel_emit);
   assign rel_emit_take = can_load && rel_emit && !acq_emit_take;
 
+  // Leave the lane statuses zero, because the request agent gives every lane the beat's status
   always_comb begin
     beat = '0;
     beat.status = StOk;
@@ -517,7 +518,6 @@ module imd_scope
       beat.op = ((rel_active_arrive & rel_emit_onehot) != '0) ? OpCbarArrive : OpFenceRel;
       beat.status = rel_status;
     end
-    beat.lane_status = {Lanes{beat.status}};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

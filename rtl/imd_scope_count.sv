@@ -117,7 +117,9 @@ module imd_scope_count
   always_comb begin
     pending_o = '0;
     for (int epoch = 0; epoch < 2; epoch++) begin
-      pending_o[epoch][Sms-1:0] = pending[epoch];
+      for (int dest = 0; dest < Sms; dest++) begin
+        pending_o[epoch][dest] = pending[epoch][dest];
+      end
     end
   end
 
