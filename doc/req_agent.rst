@@ -69,11 +69,14 @@ places no logic between the agent and its neighbors.
    * - Port
      - How it is driven
    * - ``issue_ready_o``
-     - Registered enable and an empty skid register. A beat that the
-       coalescer or the copy limit refuses waits in the skid register,
-       and the next beat is refused until it moves on. An accepted beat
-       passes the empty skid register in the same cycle, so the issue
-       path has no added cycle.
+     - A register loaded from the next state of the enable, the skid
+       register and the copy limit. A beat that the coalescer refuses
+       waits in the skid register, and the next beat is refused until it
+       moves on. An accepted beat passes the empty skid register in the
+       same cycle, so the issue path has no added cycle. While 8 copies
+       are counted, a command beat is refused in the first cycle it is
+       presented and taken in the next unless it is a copy, because the
+       ready cannot depend on the beat.
    * - ``link_valid_o``, ``link_channel_o``, ``link_flit_o``
      - The link register into the request router. It carries the
        ordered channel from the injection queue and the bulk channel from
@@ -248,3 +251,11 @@ coalescer to 57,704 cells of its own, the gather stage to 43,314 and
 the reassembler to 65,452. The top-level tests (``make test-top``) pass
 on the 4-, 2- and 7-SM builds, and the uncontended 128-byte ``dsm.ld``
 still takes 23 cycles against the specification's 30 (``latency``).
+
+With every output registered as described in `Boundary`_, ``make
+synth-req_agent`` on the default build maps the agent to 204,852 cells
+with 25,746 flip-flops and 45,056 RAM bits. The worst setup slack is
++245 ps, on an output of the error report register (``err_o``), and
+every output meets the 375 ps of the constraints with at least that
+margin. The load latency is unchanged at 23 cycles at 2, 4 and 16 SMs
+(``make test-top``, ``latency``).

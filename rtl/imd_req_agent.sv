@@ -305,28 +305,32 @@ module imd_req_agent
   logic [CopyCountW-1:0] copies_open;
   logic [CopyCountW-1:0] copies_open_d;
   logic                  copies_full_q;
+  logic                  copies_full_d;
   logic                  seen_other_q;
+  logic                  seen_other_d;
+  logic                  skid_valid_d;
 
-  assign issue_ready_o = enable_q && !skid_valid_q && (!copies_full_q || seen_other_q);
   assign issue_take = issue_valid_i && issue_ready_o;
   assign beat_valid = skid_valid_q || issue_take;
   assign beat = skid_valid_q ? skid_beat_q : issue_beat_i;
   assign coalesce_valid = beat_valid;
   assign beat_ready = coalesce_ready;
 
+  // Load the ready from the next state of its terms, so it comes straight from a flop
+  assign skid_valid_d = (issue_take && !beat_ready) || (skid_valid_q && !beat_ready);
+  assign seen_other_d = issue_valid_i && !issue_take && (issue_beat_i.cmd.op != OpBulk);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable_q     <= 1'b0;
-      skid_valid_q <= 1'b0;
-      seen_other_q <= 1'b0;
+      enable_q      <= 1'b0;
+      skid_valid_q  <= 1'b0;
+      seen_other_q  <= 1'b0;
+      issue_ready_o <= 1'b0;
     end else begin
-      enable_q <= enable_i;
-      if (issue_take && !beat_ready) begin
-        skid_valid_q <= 1'b1;
-      end else if (beat_ready) begin
-        skid_valid_q <= 1'b0;
-      end
-      seen_other_q <= issue_valid_i && !issue_take && (issue_beat_i.cmd.op != OpBulk);
+      enable_q      <= enable_i;
+      skid_valid_q  <= skid_valid_d;
+      seen_other_q  <= seen_other_d;
+      issue_ready_o <= enable_i && !skid_valid_d && (!copies_full_d || seen_other_d);
     end
   end
 
@@ -341,6 +345,7 @@ module imd_req_agent
   assign copy_done = done_valid && done_ready && (done.op == OpBulk);
   assign command_next_d = (beat_valid && beat_ready) ? beat.last : command_next;
   assign copies_open_d = copies_open + CopyCountW'(copy_taken) - CopyCountW'(copy_done);
+  assign copies_full_d = command_next_d && (copies_open_d >= CopyCountW'(Copies));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -350,7 +355,7 @@ module imd_req_agent
     end else begin
       command_next  <= command_next_d;
       copies_open   <= copies_open_d;
-      copies_full_q <= command_next_d && (copies_open_d >= CopyCountW'(Copies));
+      copies_full_q <= copies_full_d;
     end
   end
 
@@ -550,6 +555,9 @@ module imd_req_agent
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> !issue_ready_o);
   not_ready_before_enable_a :
   assert property (@(posedge clk) disable iff (!rst_n) !enable_i |-> !issue_ready_o);
+  ready_matches_state_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   issue_ready_o == (enable_q && !skid_valid_q && (!copies_full_q || seen_other_q)));
   ninth_copy_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    copy_taken |-> copies_open < CopyCountW'(Copies));
