@@ -190,13 +190,12 @@ state with no lag, and an assertion compares them with the state in
 every cycle. ``cbar_release_i`` reaches ``wait_start_o`` only through
 its register.
 
-``make synth-scope`` on the default build maps the unit to 8,813 cells
-with 1,080 flip-flops and no RAM. The worst setup slack is +95 ps, from
-the epoch register to ``epoch_o``. That register also drives the
-counters, and the buffer tree of those loads lies in front of the port,
-so the output arrives at 280 ps. This is short of the 190 ps of slack
-that a unit needs before placement, and a separate register for the
-output is needed to close it.
+``make synth-scope`` on the default build maps the unit to 9,166 cells
+with 1,081 flip-flops and no RAM. The worst setup slack is +196 ps, from
+the register that selects the exit's status to ``posted_status_o``. The
+epoch register also feeds every counter, so ``epoch_o`` comes from a
+register of its own, which keeps the buffer tree of those loads away
+from the port.
 
 Checks
 ======

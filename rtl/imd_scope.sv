@@ -127,7 +127,6 @@ module imd_scope
       .any_next_o          (any_pending_next)
   );
 
-  assign epoch_o = epoch;
   assign active_ranks = MaxSms'((1 << Sms) - 1);
 
   // ---------------------------------------------------------------------------
@@ -344,6 +343,16 @@ module imd_scope
         end
         default: ;
       endcase
+    end
+  end
+
+  // Drive the epoch output from a register of its own, because the epoch register also feeds
+  // every counter and the buffer tree of those loads would lie in front of the port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_o <= 1'b0;
+    end else begin
+      epoch_o <= epoch ^ rel_flip;
     end
   end
 
@@ -619,6 +628,8 @@ module imd_scope
                    fence_start_o == (fence_busy && !$past(
       fence_busy
   )));
+  epoch_output_a :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_o == epoch);
   waiting_flags_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rel_waiting_any == (rel_waiting != '0) &&
