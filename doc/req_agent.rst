@@ -20,8 +20,14 @@ Structure
    * - Module
      - Contents
    * - ``imd_req_agent``
-     - Copy limit, injection queue, own-rank steering, error and scope
-       reports
+     - Issue skid register, copy limit, side-command steering, error and
+       scope reports
+   * - ``imd_req_send``
+     - Injection queue, the request link register with both channels'
+       credits and the bulk turn, and the own-rank flit register
+   * - ``imd_req_done``
+     - Completion queues of the scope unit, the transaction barriers and
+       the bulk engine, and their round-robin merge
    * - ``imd_req_coalesce``
      - Two staging buffers with their commands, lane addresses and
        grouping results, and the selection of one flit's lanes per cycle
@@ -47,6 +53,86 @@ one flit per cycle while the other buffer takes the next instruction.
 The reassembler scatters one flit's slot into the lanes it served in
 each cycle and sends the first register beat in the cycle the last flit
 is scattered.
+
+Boundary
+========
+
+Every output of the agent comes from a register or from registers
+through a few gates, and no input reaches an output through logic, so
+the units around it can take its outputs late in the cycle. The node
+places no logic between the agent and its neighbors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - How it is driven
+   * - ``issue_ready_o``
+     - A register loaded from the next state of the enable, the skid
+       register and the copy limit. A beat that the coalescer refuses
+       waits in the skid register, and the next beat is refused until it
+       moves on. An accepted beat passes the empty skid register in the
+       same cycle, so the issue path has no added cycle. While 8 copies
+       are counted, a command beat is refused in the first cycle it is
+       presented and taken in the next unless it is a copy, because the
+       ready cannot depend on the beat.
+   * - ``link_valid_o``, ``link_channel_o``, ``link_flit_o``
+     - The link register into the request router. It carries the
+       ordered channel from the injection queue and the bulk channel from
+       the bulk engine, one flit per cycle, with each channel's credits
+       counted in the agent.
+   * - ``bulk_ready_o``
+     - The bulk turn register. It is set for the next cycle while the
+       bulk channel has credit, and cleared for one cycle after a bulk
+       flit has kept an ordered flit waiting, so the channels alternate
+       when both have flits. An ordered flit takes the link in any cycle
+       the bulk engine leaves it unused.
+   * - ``own_valid_o``, ``own_flit_o``
+     - The own-rank flit register toward the target's local queue
+   * - ``side_valid_o``
+     - The coalescer's side-command register, which keeps one valid per
+       unit (scope unit, transaction barriers, bulk engine)
+   * - ``side_done_ready_o``
+     - A register per unit, set while its 2-entry completion queue will
+       have room in the next cycle. A completion that finds its queue
+       empty is offered to the warp response register in the same cycle
+       and queued only if it is not taken. A completion is one beat with
+       one status for all lanes and no data, and the queue keeps only its
+       operation, warp, warp mask and status.
+   * - ``own_hold_o``
+     - Registered. It is set in the cycle after a command beat with
+       own-rank lanes is accepted, as before, and falls one cycle after
+       the last own-rank flit has entered the local queue.
+   * - ``idle_o``
+     - Registered. A beat or completion taken in a cycle clears it for
+       the next, because work enters the agent only through those ports.
+   * - ``tracker_start_o``
+     - Registered, so it is high in the first cycle that the tracker's
+       ``tracker_busy_o`` bit is set
+   * - ``write_acked_o``, ``posted_fail_o``, ``posted_fail_status_o``
+     - Registered when the response arrives, with the tracker's kind and
+       offset read at that step, so a posted failure reaches the scope
+       unit in the cycle its acknowledgment is counted. A lane failure
+       reaches it one cycle after the coalescer starts its instruction,
+       which is still ahead of any later fence.
+
+The injection queue is passed when it is empty. A flit of the gather
+register goes to the link register or the own-rank flit register in the
+cycle it is formed, which is the cycle in which it used to leave the
+queue head, so the request path keeps its length. The exit hold is read
+at that step from ``hold_dest_i``, and a flit that has left the queue is
+counted as busy toward its destination. Because the hold takes effect one
+cycle after it is raised, the exit waits one cycle longer before it
+trusts the sources' busy flags (see the exit in the interface
+specification).
+
+A side command leaves only when the injection queue and the own-rank
+register are empty, so every earlier write has been counted. Own-rank
+flits and the local port keep program order as before, because
+``own_hold_o`` stays high from the cycle after the instruction's command
+beat until the target has taken its last own-rank flit from the own-rank
+register.
 
 Storage
 =======
@@ -165,3 +251,11 @@ coalescer to 57,704 cells of its own, the gather stage to 43,314 and
 the reassembler to 65,452. The top-level tests (``make test-top``) pass
 on the 4-, 2- and 7-SM builds, and the uncontended 128-byte ``dsm.ld``
 still takes 23 cycles against the specification's 30 (``latency``).
+
+With every output registered as described in `Boundary`_, ``make
+synth-req_agent`` on the default build maps the agent to 204,852 cells
+with 25,746 flip-flops and 45,056 RAM bits. The worst setup slack is
++245 ps, on an output of the error report register (``err_o``), and
+every output meets the 375 ps of the constraints with at least that
+margin. The load latency is unchanged at 23 cycles at 2, 4 and 16 SMs
+(``make test-top``, ``latency``).
