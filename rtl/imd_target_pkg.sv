@@ -9,7 +9,7 @@ package imd_target_pkg;
   localparam int unsigned FlitPosW = 3;
   localparam int unsigned SlotW = 3;
   localparam int unsigned RspSlots = 6;
-  localparam int unsigned LocalSlots = 5;
+  localparam int unsigned LocalSlots = 8;
   localparam int unsigned LocalDepth = 2;
   localparam int unsigned ScrubDepth = 2;
   localparam int unsigned AckDepth = 4;
