@@ -422,37 +422,63 @@ module imd_ctrl
   // ECC injection, one SM at a time
   if (Cfg.ecc) begin : g_inject
     logic [SmW-1:0] inject_sm_q;
+    logic [SmW-1:0] inject_sm_d;
     logic           inject_double_q;
+    logic           inject_double_d;
     logic           inject_armed_q;
+    logic           inject_armed_d;
+    logic [Sms-1:0] armed_sm_q;
     logic [Sms-1:0] target_onehot;
     logic           taken;
 
+    // Decode the armed SM into a register of its own, so each node's arm leaves from a flop
     for (genvar sm = 0; sm < Sms; sm++) begin : g_target
       assign target_onehot[sm] = (inject_sm_q == SmW'(sm));
-      assign ecc_inject_o[sm].armed = inject_armed_q && target_onehot[sm];
+      assign ecc_inject_o[sm].armed = armed_sm_q[sm];
       assign ecc_inject_o[sm].double_bit = inject_double_q;
     end
 
     assign taken = inject_armed_q && |(ecc_inject_taken_i & target_onehot);
 
     // Drop the arm with the take it answers, so a write that skips byte 3 cannot revive it
+    always_comb begin
+      inject_sm_d     = inject_sm_q;
+      inject_double_d = inject_double_q;
+      inject_armed_d  = inject_armed_q && !taken;
+      if (write_q && write_sel_q == RegEccInject) begin
+        if (write_strobe_q[0]) begin
+          inject_sm_d = write_data_q[SmW-1:0];
+        end
+        if (write_strobe_q[1]) begin
+          inject_double_d = write_data_q[8];
+        end
+        if (write_strobe_q[3]) begin
+          inject_armed_d = write_data_q[31];
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         inject_sm_q     <= '0;
         inject_double_q <= 1'b0;
         inject_armed_q  <= 1'b0;
-      end else if (write_q && write_sel_q == RegEccInject) begin
-        if (write_strobe_q[0]) begin
-          inject_sm_q <= write_data_q[SmW-1:0];
+        armed_sm_q      <= '0;
+      end else begin
+        inject_sm_q     <= inject_sm_d;
+        inject_double_q <= inject_double_d;
+        inject_armed_q  <= inject_armed_d;
+        for (int sm = 0; sm < Sms; sm++) begin
+          armed_sm_q[sm] <= inject_armed_d && (inject_sm_d == SmW'(sm));
         end
-        if (write_strobe_q[1]) begin
-          inject_double_q <= write_data_q[8];
-        end
-        inject_armed_q <= write_strobe_q[3] ? write_data_q[31] : (inject_armed_q && !taken);
-      end else if (taken) begin
-        inject_armed_q <= 1'b0;
       end
     end
+
+`ifndef SYNTHESIS
+    armed_decode_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     armed_sm_q == (inject_armed_q ? target_onehot : '0));
+`endif
 
     assign inject_word = {inject_armed_q, 22'b0, inject_double_q, 4'b0, inject_sm_q};
   end else begin : g_no_inject
