@@ -999,8 +999,8 @@ Synthesis
 =========
 
 ``make synth-target`` synthesizes the target of the default build on
-ASAP7 with the flow settings that the README gives. Every submodule
-carries the ``keep_hierarchy`` attribute, on its module or on its
+ASAP7 with the flow settings of Synthesis, layout and netlist tests.
+Every submodule carries the ``keep_hierarchy`` attribute, on its module or on its
 instance in ``imd_target``, so that ABC maps each one on its own. Mapped
 as one flat module, the target never finished in ABC. The warp head is
 split further, because it held most of the target's logic: the load
