@@ -758,7 +758,7 @@ proof.
        that free every entry at once, a flit leaves within 8 cycles
      - ``imd_router``, 2 ports, 1 channel, 2 credits per link
      - ``smtbmc bitwuzla``
-     - bounded, depth 11
+     - bounded, depth 12
    * - The same router properties
      - ``imd_router``, 2 ports, 2 channels, 2 credits per link
      - ``smtbmc bitwuzla``

@@ -145,6 +145,6 @@ Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI 
 - The request agent (193,546 cells) is not split, and its coalescer (66,082 cells of its own) is past 60,000 alone until the lane images are kept as a module of their own.
 - `make gate-test` has not run on the whole stitched netlist, because its build needs about 10 GB.
 - The multicast stage is synthesized and laid out alone with the whole request flit, where the router passes it 16-bit row numbers, so its rows describe a larger stage and its netlist fails the width check of `make gate-test-mcast` until a wrapper sets the router's flit type.
-- The router (2 ports, depths 11 and 9) and scope unit (2 SMs, depth 10) proofs are bounded, because neither PDR nor deeper checks finished in minutes (`make formal`).
+- The router (2 ports, depths 12 and 9) and scope unit (2 SMs, depth 10) proofs are bounded, because neither PDR nor deeper checks finished in minutes (`make formal`).
 - The Murphi pipeline model leaves out the bulk head's barrier update register, and `make model` and the target's own remote-share measurement were not run again for this release.
 - The 16-SM copy figures predate the bulk head's change to not waiting for its barrier updates, and no test measures a 16-SM or multicast copy counted into a barrier.
