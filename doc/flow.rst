@@ -171,9 +171,10 @@ Recovery and removal checks are left out of every timing before
 placement, because the reset net stays unbuffered until placement. The
 figures before placement therefore cover data pins only.
 
-The synthesis, layout and budget figures in this document and in the
-README were measured with 375 ps (20%) of delay on every input and
-output, before the port delays above.
+The layout results below, except the cluster barrier's, and the
+start-from-X and netlist-test results were measured on earlier RTL,
+laid out with 375 ps (20%) of delay on every input and output, before
+the port delays above.
 
 Synthesis
 =========
@@ -229,62 +230,9 @@ added again. The glue in the node and the top level (credit counters,
 local arbiters, the local memory multiplexer, the exit unit and the reset
 synchronizer) is not in the sum.
 
-The README gives the cells and slack of each unit. The table below gives
-the rest of the same ``make synth`` rows. The target document breaks the
-target down by submodule, and the router document the routers.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 12 14 40
-
-   * - Unit
-     - Flops
-     - RAM bits
-     - Worst setup path
-   * - Request agent (``imd_req_agent``)
-     - 23,252
-     - 45,056
-     - ``u_coalesce/work`` to ``posted_fail_status_o[0]``
-   * - Target with the atomic unit and transaction barriers (``imd_target``)
-     - 22,420
-     - 2,555,904
-     - ``u_atomic/correct_stage_o[16]`` to the bank 9 macro (``u_banks/g_bank[9].u_sram.g_row[0].g_column[0].u_macro``)
-   * - Request router (``imd_router``, 16 ports, 2 channels, multicast)
-     - 11,776
-     - 565,248
-     - ``g_mcast.u_mcast/holder_o[243]`` to ``g_output[13].u_output/room_o[0]``
-   * - Response router (``imd_router``, 16 ports, 1 channel)
-     - 6,256
-     - 494,592
-     - ``u_router/g_input[15].g_channel[0].u_fifo.read_ptr[2]`` to ``u_router/g_output[6].u_output/room_o``
-   * - Control (``imd_ctrl``)
-     - 8,898
-     - 0
-     - ``u_errlog.node_q[569]`` to ``u_errlog.node_ce_count_q[9]``
-   * - Scope unit (``imd_scope``)
-     - 975
-     - 0
-     - ``local_write_done_i`` to ``u_count.count[83]``
-   * - Transaction barriers (``imd_txbar``)
-     - 1,395
-     - 0
-     - ``done_i[101]`` to ``wait_start_o[54]``
-   * - Bulk engine (``imd_bulk``)
-     - 5,499
-     - 0
-     - ``stream_copy_q[0]`` to ``read_o[1681]``
-   * - Multicast stage (``imd_mcast``, 16 ports, request flit as its flit type)
-     - 6,720
-     - 0
-     - ``first_i[93]`` to ``load_o[13]``
-   * - Cluster barrier (``imd_cbar``)
-     - 112
-     - 0
-     - ``node_cfg_i[616]`` to ``group_q[24]``
-   * - Whole block, units times instances
-     - 861,378
-     - 42,675,200
-     -
+The README gives the cells and slack of each unit on the present RTL,
+the target document breaks the target down by part, and the router
+document gives the routers.
 
 Layout
 ======
@@ -512,7 +460,14 @@ of the target's parts before placement.
    * - Response router (``imd_rsp_router``, 4 ports, 1 channel)
      - 20,787
      - 84
-     - Not laid out, for the same reason, with 84 macros
+     - Every input bit written into an input buffer macro needs a hold
+       buffer, because the macro's 50 ps hold exceeds the 40 ps minimum
+       input delay. At 40% utilization and a 2 um halo, 4 hold buffers
+       found no room in the detailed placement after clock-tree
+       synthesis. At 30% and a 4 um halo, clock-tree synthesis passed
+       with 4,414 hold buffers and global routing failed with an
+       overflow of 4,850. At 20% the longer wires needed 9,489 hold
+       buffers, past the resizer's limit (``make pnr-rsp_router``)
    * - Request agent (``imd_req_agent``)
      - 193,546
      - 11
@@ -682,398 +637,11 @@ loads of the emptied nodes on nets that reach every node are missing.
 Budget results
 --------------
 
-An output's arrival does not depend on the output delay, but an arrival
-that starts at an input includes the 375 ps input delay of the
-measurement.
-
-The outputs below are not driven straight from a flop in the 4-SM
-netlists (``make budgets-<unit>``). Bits counts the bits that go through
-logic or come from an input, out of the port's width, and the arrival is
-the worst of those bits after the clock edge. Constant bits are left
-out. The cluster barrier has no such output, and every output of the
-control unit that goes through logic arrives within 201 ps.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 30 12 12 28
-
-   * - Unit
-     - Output
-     - Bits
-     - Worst arrival (ps)
-     - Worst startpoint
-   * - Request agent
-     - ``posted_fail_status_o``
-     - 3 of 3
-     - 1,067
-     - ``u_coalesce/work``
-   * -
-     - ``tracker_start_o``
-     - 64 of 128
-     - 1,090
-     - ``u_coalesce/work``
-   * -
-     - ``posted_fail_o``
-     - 1 of 1
-     - 962
-     - ``u_coalesce/work``
-   * -
-     - ``side_done_ready_o``
-     - 1 of 1
-     - 737
-     - ``wrsp_ready_i``
-   * -
-     - ``net_valid_o``, ``own_valid_o``
-     - 1 of 1 each
-     - 567
-     - ``hold_dest_i``
-   * -
-     - ``write_acked_o``
-     - 1 of 1
-     - 509
-     - ``u_tracker.rsp_q_tag``
-   * -
-     - ``idle_o``
-     - 1 of 1
-     - 489
-     - ``u_reassemble/u_ctx_fifo/stored``
-   * -
-     - ``issue_ready_o``
-     - 1 of 1
-     - 485
-     - ``issue_beat_i``
-   * -
-     - ``net_flit_o``, ``own_flit_o``
-     - 365 of 365 each
-     - 453
-     - ``u_inject.read_ptr``
-   * -
-     - ``own_hold_o``
-     - 1 of 1
-     - 231
-     - ``u_coalesce/u_gather/flit_valid_o``
-   * - Target
-     - ``wait_start_o``
-     - 64 of 64
-     - 692
-     - ``u_atomic/write_poisoned``
-   * -
-     - ``rsp_flit_o``
-     - 288 of 288
-     - 668
-     - ``u_slots/u_ring.drain_slot_o`` of a response queue
-   * -
-     - ``wait_ready_o``
-     - 1 of 1
-     - 587
-     - ``lmem_req_valid_i``
-   * -
-     - ``idle_o``, ``own_ready_o``, ``lmem_req_ready_o``
-     - 1 of 1 each
-     - 576
-     - ``u_banks/init_done_o``
-   * -
-     - ``rsp_valid_o``
-     - 1 of 1
-     - 450
-     - ``u_slots/u_ring.drain_slot_o`` of a response queue
-   * -
-     - ``lmem_rsp_o``, ``lmem_rsp_valid_o``
-     - all
-     - 391
-     - ``u_lrsp/u_ring.drain_slot_o``
-   * -
-     - ``local_write_done_o``
-     - 1 of 1
-     - 346
-     - ``u_lrsp/u_ring.waiting_o``
-   * - Bulk engine
-     - ``read_o``
-     - 544 of 1,697
-     - 962
-     - ``stream_copy_q``
-   * -
-     - ``count_valid_o``
-     - 1 of 1
-     - 833
-     - ``check_q``
-   * -
-     - ``count_mask_o``
-     - 16 of 16
-     - 730
-     - ``node_cfg_i``
-   * -
-     - ``net_flit_o``
-     - 350 of 365
-     - 686
-     - ``u_send.u_desc.read_ptr``
-   * -
-     - ``copy_start_o``
-     - 8 of 8
-     - 598
-     - ``state_q``
-   * -
-     - ``cmd_ready_o``
-     - 1 of 1
-     - 437
-     - ``state_q``
-   * -
-     - ``busy_dest_o``
-     - 16 of 16
-     - 365
-     - ``state_q``
-   * -
-     - ``idle_o``, ``copy_busy_o``, ``net_valid_o``, ``read_valid_o``
-     - all
-     - 276
-     - ``state_q``
-   * - Transaction barriers
-     - ``wait_start_o``
-     - 64 of 64
-     - 753
-     - ``done_i``
-   * -
-     - ``retire_o``
-     - 1 of 1
-     - 405
-     - ``op_grant_i``
-   * -
-     - ``op_o``
-     - 4 of 177
-     - 396
-     - ``node_id_i``
-   * -
-     - ``idle_o``
-     - 1 of 1
-     - 393
-     - ``ready``
-   * -
-     - ``op_valid_o``
-     - 1 of 1
-     - 158
-     - ``head_status``
-   * - Scope unit
-     - ``wait_start_o``
-     - 64 of 64
-     - 542
-     - ``cbar_release_i``
-   * -
-     - ``idle_o``, ``fence_start_o``, ``fence_busy_o``
-     - 1 of 1 each
-     - 423
-     - ``rel_waiting``
-   * -
-     - ``posted_status_o``
-     - 3 of 3
-     - 180
-     - ``exit_shown``
-   * - Multicast stage
-     - ``load_o``
-     - 4 of 4
-     - 603
-     - ``stage_offered_i``
-   * -
-     - ``fork_o``
-     - 4 of 4
-     - 505
-     - ``first_i``
-   * -
-     - ``stage_request_o``
-     - 16 of 16
-     - 436
-     - ``room_i``
-   * -
-     - ``reserved_o``
-     - 4 of 4
-     - 165
-     - ``holder_o``
-   * - Request router
-     - ``out_flit_o``
-     - all
-     - 281
-     - ``out_bank_q`` of an output buffer
-   * - Response router
-     - ``out_flit_o``
-     - all
-     - 309
-     - ``out_bank_q`` of an output buffer
-   * - Control
-     - ``ecc_inject_o``, ``remote_share_o``, ``irq_o``
-     - 9 of 14
-     - 201
-     - ``g_inject.inject_sm_q``
-
-Logic alone joins these ports (``make budgets-<unit>``):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 65 15
-
-   * - Unit
-     - Ports
-     - Worst delay
-   * - Request agent
-     - ``issue_beat_i`` and ``enable_i`` to ``issue_ready_o``,
-       ``hold_dest_i`` to ``net_valid_o`` and ``own_valid_o``,
-       ``wrsp_ready_i`` and ``side_done_valid_i`` to ``side_done_ready_o``
-     - 362 ps
-   * - Bulk engine
-     - ``node_cfg_i`` to ``count_valid_o``, ``count_mask_o`` and
-       ``net_flit_o``, ``node_id_i`` to ``net_flit_o``
-     - 371 ps
-   * - Transaction barriers
-     - ``done_i`` and ``done_valid_i`` to ``wait_start_o``,
-       ``op_grant_i`` to ``retire_o``, ``node_id_i`` to ``op_o``
-     - 378 ps
-   * - Target
-     - ``lmem_req_valid_i`` and ``wait_valid_i`` to ``own_ready_o``,
-       ``lmem_req_valid_i`` to ``wait_ready_o``, ``node_id_i`` to
-       ``rsp_flit_o``
-     - 212 ps
-   * - Scope unit
-     - ``cbar_release_i`` to ``wait_start_o``
-     - 167 ps
-   * - Multicast stage
-     - ``first_i``, ``second_i``, ``head_valid_i``, ``head_multi_i`` and
-       ``stage_offered_i`` to ``load_o`` and ``fork_o``, ``room_i`` to
-       ``stage_request_o``
-     - 228 ps
-
-The routers, the control unit and the cluster barrier have none. The
-target's ``node_cfg_i``, ``rsp_ready_i`` and ``remote_share_i`` miss the
-period alone (−1,888, −1,886 and −1,004 ps into the bank macros' write
-data), which is the target's own failure and not a budget question.
-Among the inputs that pass alone, the longest internal delays are the
-bulk engine's ``hold_dest_i`` (981 ps), the request agent's
-``wrsp_ready_i`` (801 ps) and ``node_cfg_i`` (791 ps), and the control
-unit's ``paddr_i`` (712 ps), which comes from a block port. The 16-SM
-netlists of the request agent, both routers, the scope unit and the
-control unit (``make budgets BUDGET_BUILD=default``) list the same
-ports, with arrivals within 100 ps of the 4-SM ones.
-
-The block was timed with nodes 1 to 3 emptied (``make budgets-block``),
-and the full lists are in ``build/budgets/4sm_64k/block.md``. Every path
-that runs from one unit netlist straight into another, with no glue
-between, meets 1,875 ps, except three that are the target's own failure.
-The table gives the worst path that ends in the second unit.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 22 12 48
-
-   * - From
-     - Into
-     - Worst slack (ps)
-     - Worst path
-   * - Target
-     - Transaction barriers
-     - −2,312
-     - ``u_atomic/correct_stage_o`` to ``u_txbar/head_status``
-   * - Transaction barriers
-     - Target
-     - −2,061
-     - ``u_atomic/correct_stage_o`` through the barriers to ``u_slots/u_ring.busy_o`` of a response queue
-   * - Control
-     - Target
-     - −1,689
-     - ``node_cfg_o`` to the write data of a bank macro
-   * - Bulk engine
-     - Scope unit
-     - +474
-     - ``check_q`` to ``u_count.count``
-   * - Request agent
-     - Control
-     - +479
-     - ``u_coalesce/work`` to ``u_watchdog/expire_q``
-   * - Request agent
-     - Scope unit
-     - +715
-     - ``u_coalesce/work`` to ``posted_status``
-   * - Target
-     - Request agent
-     - +854
-     - ``u_banks/init_done_o`` to ``in_flight``
-   * - Control
-     - Request agent
-     - +915
-     - ``node_cfg_o`` to ``u_coalesce/buf_fail_offset``
-   * - Bulk engine
-     - Control
-     - +982
-     - ``state_q`` to ``u_watchdog/expire_q``
-   * - Target
-     - Scope unit
-     - +1,012
-     - ``u_lrsp/u_ring.waiting_o`` to ``u_count.count``
-   * - Request agent
-     - Target
-     - +1,081
-     - ``u_inject.read_ptr`` to ``u_ingress/u_local_queue.storage``
-   * - Response router
-     - Request agent, bulk engine
-     - +1,101, +1,117
-     - output buffer to ``in_flight``, ``status_q``
-   * - Target
-     - Response router, control
-     - +1,135, +1,145
-     - response queue to an input buffer macro, ``init_done_o`` to ``prdata_o``
-   * - Control
-     - Bulk engine, scope unit, cluster barrier
-     - +1,180, +1,263, +1,430
-     - ``node_cfg_o``
-   * - Scope unit
-     - Control, bulk engine, cluster barrier, request agent
-     - +1,232 or more
-     -
-   * - Cluster barrier
-     - Scope unit, control
-     - +1,316, +1,563
-     - ``release_o``, ``phase_o``
-   * - Target
-     - Bulk engine, request router
-     - +1,388, +1,573
-     -
-   * - Request router
-     - Target
-     - +1,421
-     - ``out_valid_o`` to an ingress queue
-   * - Request agent
-     - Bulk engine
-     - +1,687
-     - ``side_cmd_o`` to ``check_copy``
-
-The three failing pairs start or end in the target's failing logic. The
-paths between the target and its transaction barriers start at the
-atomic unit's correct stage, where the target's worst path starts, and
-the control unit's ``node_cfg_o`` reaches the bank macros through the
-target's ``node_cfg_i``, which fails by 1,888 ps with the target alone.
-They close with the target.
-
-Every other failing crossing runs through the node glue, and its slack is
-set by the glue netlist. ``make gate-netlist`` maps the glue without
-buffering or sizing, so a few glue cells drive hundreds of loads. The
-worst paths, down to −6,085 ps, run from the SM's local memory requests
-(``lmem_req_valid_i``) and the bulk engine's reads through the local
-memory multiplexer into the target's local queue, the scope unit's
-counters and the bulk engine's descriptor store. Paths from the
-``done_valid_o`` registers of the scope unit, bulk engine and transaction
-barriers through the done arbiter to the request agent, the scope unit
-and the barriers fail by 3,180 to 3,748 ps. Paths from the request agent
-through the send arbiter to the agent's and the bulk engine's ready
-inputs and the request router's input buffers fail by 1,411 to 1,815 ps.
-On the path from the exit logic's ``hold_dest`` into the agent
-(−1,710 ps), an AO21x1 of the node glue drives 370 loads. The agent's
-own share of that path is 192 ps from ``hold_dest_i`` to ``net_valid_o``
-and 457 ps from ``net_ready_i`` to its register
-(``make budgets-req_agent``), which leaves 1,226 ps for the exit
-register, the arbiter and the buffering of its grant. These crossings
-must be timed again on a netlist with buffered glue before they can be
-called met or failed.
-
-Inside one unit, the target's worst path is −2,993 ps, the request
-router's +221 ps, the response router's +594 ps, the control unit's
-+870 ps and the cluster barrier's +1,560 ps. The worst paths of the
-other units leave through the node glue and come back.
+``make budgets`` has not been run on the present RTL. Its earlier results
+were of units timed with 375 ps on every port, before the boundary rule
+of the SDC, and no longer describe the design. With the rule in the SDC,
+a late output or a path from an input to an output of a unit shows in
+that unit's ``make synth`` timing as a failing path.
 
 Starting from X
 ===============
