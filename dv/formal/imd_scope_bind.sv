@@ -38,5 +38,6 @@ bind imd_scope imd_scope_check #(
     .l1_inv_ack_i        (l1_inv_ack_i),
     .idle_o              (idle_o),
     .count_i             (u_count.count),
-    .local_count_i       (u_count.local_count)
+    .local_count_i       (u_count.local_count),
+    .pending_i           (u_count.pending_o)
 );

@@ -40,7 +40,8 @@ module imd_scope_check
     input logic                                 l1_inv_ack_i,
     input logic                                 idle_o,
     input logic       [       1:0][Sms-1:0][CountW-1:0] count_i,
-    input logic       [       1:0][LocalW-1:0]          local_count_i
+    input logic       [       1:0][LocalW-1:0]          local_count_i,
+    input logic       [       1:0][MaxSms-1:0]          pending_i
 );
 
   // A tracker, a local write or a copy each hold one count
@@ -254,6 +255,23 @@ module imd_scope_check
 
   assign idle_agrees = !(quiet && quiet_q) || idle_o;
 
+  // Expect the pending view to show exactly the counters that are not zero
+  logic pending_agrees;
+
+  always_comb begin
+    pending_agrees = 1'b1;
+    for (int epoch = 0; epoch < 2; epoch++) begin
+      for (int dest = 0; dest < Sms; dest++) begin
+        if (pending_i[epoch][dest] != (count_i[epoch][dest] != '0)) begin
+          pending_agrees = 1'b0;
+        end
+      end
+      if ((pending_i[epoch] >> Sms) != '0) begin
+        pending_agrees = 1'b0;
+      end
+    end
+  end
+
   // Rules of the request agent, the node and the L1 that the unit relies on
   logic [Warps-1:0] warp_bit;
   logic             acks_legal;
@@ -313,6 +331,8 @@ module imd_scope_check
   assert property (@(posedge clk) !rst_n || counts_match);
   idle_agrees_f :
   assert property (@(posedge clk) !rst_n || idle_agrees);
+  pending_agrees_f :
+  assert property (@(posedge clk) !rst_n || pending_agrees);
 `else
   acks_legal_m :
   assert property (@(posedge clk) disable iff (!rst_n) acks_legal);
@@ -333,6 +353,8 @@ module imd_scope_check
   assert property (@(posedge clk) disable iff (!rst_n) counts_match);
   idle_agrees_a :
   assert property (@(posedge clk) disable iff (!rst_n) quiet && quiet_q |-> idle_o);
+  pending_agrees_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_agrees);
 `endif
 
 endmodule

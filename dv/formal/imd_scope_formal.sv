@@ -168,7 +168,8 @@ module imd_scope_formal
       .l1_inv_ack_i        (l1_inv_ack_i),
       .idle_o              (idle),
       .count_i             (u_dut.u_count.count),
-      .local_count_i       (u_dut.u_count.local_count)
+      .local_count_i       (u_dut.u_count.local_count),
+      .pending_i           (u_dut.u_count.pending_o)
   );
 
 endmodule

@@ -2157,11 +2157,14 @@ endtask
 // ---------------------------------------------------------------------------------------------
 // Cases of the registered bank pipeline, checked at the ports
 
-localparam int CasBase = 2100;
-localparam int CorrectBase = 2140;
-localparam int WritesBase = 2200;
-localparam int PartialBase = 2400;
-localparam int PartialRemoteBase = 2600;
+// Move the cases down where the memory ends below them. They then reuse sectors of earlier
+// tests, which the model tracks like any other.
+localparam int CaseShift = (Sectors >= 3000) ? 0 : 1000;
+localparam int CasBase = 2100 - CaseShift;
+localparam int CorrectBase = 2140 - CaseShift;
+localparam int WritesBase = 2200 - CaseShift;
+localparam int PartialBase = 2400 - CaseShift;
+localparam int PartialRemoteBase = 2600 - CaseShift;
 
 // Present two requests so that the second reaches its port a given number of cycles after the
 // first. The drivers sample their queues on the falling edge, so both are queued just after one.
