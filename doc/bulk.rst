@@ -64,11 +64,15 @@ last packet.
      - ``StOk`` or the first failure seen
 
 Every output of the engine is driven from a register, and no input
-reaches an output through logic alone. ``make synth-bulk`` at 16 SMs maps
-the engine to 32,038 cells and 5,895 flops with +174.4 ps of setup slack
-before placement, on the path from the ``cmd_ready_o`` register through
-its inverter and two buffers to the port, which is short of the 190 ps
-that a unit must keep.
+reaches an output through logic alone. The valid and ready registers that
+also feed logic inside the engine (``cmd_ready_o``, ``read_valid_o``,
+``done_valid_o`` and the send stage's ``net_valid_o``) each have a copy
+that drives only the port, and ``copy_busy_o`` has a register of its own
+instead of an inverter on the free flags. The copies carry ``keep`` so
+that synthesis does not merge them with their originals. ``make
+synth-bulk`` at 16 SMs maps the engine to 32,129 cells and 5,907 flops
+with +207.2 ps of setup slack before placement, on the path from the
+shared completion status flop through one buffer to a lane of ``done_o``.
 
 Completion
 ==========

@@ -181,21 +181,23 @@ registered after the buffer read (see Output buffer).
      - +275.8 ps
      - An output's link register to ``out_flit_o``.
    * - Multicast stage (``make synth-mcast``)
-     - 10,290
-     - 960
-     - +168.6 ps
-     - A stage's valid register through its inverter and a buffer to
-       ``stage_valid_o``.
+     - 11,584
+     - 1,600
+     - +275.7 ps
+     - A stage's row register to ``stage_flit_o``.
 
 The request router still fails the clock by 18.9 ps, and it must keep
 190 ps. Before placement a single weak gate on a net of fanout 10 takes
 283 ps of that path, and the fork test after the arbiters feeds the
 stage's registers. The next step is to decide the fork from registered
 held outputs one cycle later, which costs multicast bandwidth unless a
-second stage per input hides it. The multicast stage misses the 190 ps
-by 21 ps, on a register that also fans out inside the stage, because the
-register has only an inverted output and the buffers before placement
-are not sized.
+second stage per input hides it.
+
+The stage's valid, mask, held outputs and age registers also feed logic
+inside the stage, so each has a copy that drives only its port, loaded
+with the same next state. Both registers of every pair carry ``keep``,
+because synthesis would otherwise merge them and put the inverter and
+fanout buffers back in front of the port.
 
 The flit is written into the buffer RAM straight from ``in_flit_i``.
 Before placement the minimum input delay of 40 ps is therefore 10 ps

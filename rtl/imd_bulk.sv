@@ -119,6 +119,7 @@ module imd_bulk
   logic                    desc_ready;
   logic                    issue;
   logic                    read_valid_q;
+  logic                    done_valid_q;
   lmem_read_t              read_q;
 
   // Sender and completion
@@ -144,6 +145,7 @@ module imd_bulk
 
   // Register the command ready from the next cycle's check stage and free entries
   logic              cmd_ready_q;
+  logic              cmd_ready_next;
   logic [Copies-1:0] free_next;
 
   always_comb begin
@@ -151,26 +153,38 @@ module imd_bulk
     free_next |= finish_pick & {Copies{done_load}};
   end
 
+  assign cmd_ready_next = !(cmd_valid_i && cmd_ready_q) && (free_next != '0);
+
+  // Drive the port from a copy of the ready register. Both are kept, because synthesis would
+  // otherwise merge them and put the fanout buffers back in front of the port.
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_ready_q <= 1'b1;
     end else begin
-      cmd_ready_q <= !(cmd_valid_i && cmd_ready_o) && (free_next != '0);
+      cmd_ready_q <= cmd_ready_next;
     end
   end
 
-  assign cmd_ready_o = cmd_ready_q;
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_ready_o <= 1'b1;
+    end else begin
+      cmd_ready_o <= cmd_ready_next;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_valid_q <= 1'b0;
     end else begin
-      check_valid_q <= cmd_valid_i && cmd_ready_o;
+      check_valid_q <= cmd_valid_i && cmd_ready_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cmd_valid_i && cmd_ready_o) begin
+    if (cmd_valid_i && cmd_ready_q) begin
       check_q <= cmd_i;
     end
   end
@@ -277,6 +291,8 @@ module imd_bulk
   // Issue a read into the output register, which also pushes its descriptor
   assign issue = stream_valid_q && desc_ready && (!read_valid_q || read_ready_i);
 
+  // Drive the read valid port from its own copy
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
@@ -287,6 +303,17 @@ module imd_bulk
     end
   end
 
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_o <= 1'b0;
+    end else if (issue) begin
+      read_valid_o <= 1'b1;
+    end else if (read_ready_i) begin
+      read_valid_o <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (issue) begin
       read_q.start  <= read_word;
@@ -294,7 +321,6 @@ module imd_bulk
     end
   end
 
-  assign read_valid_o = read_valid_q;
   assign read_o = read_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -347,6 +373,7 @@ module imd_bulk
   // Update the copy table
   assign ack_copy = ack_flit_i.copy;
 
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q   <= '{default: CopyFree};
@@ -402,8 +429,21 @@ module imd_bulk
     end
   end
 
-  assign done_load = (finished != '0) && (!done_valid_o || done_ready_i);
+  assign done_load = (finished != '0) && (!done_valid_q || done_ready_i);
 
+  // Drive the completion valid port from its own copy
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+    end else if (done_load) begin
+      done_valid_q <= 1'b1;
+    end else if (done_ready_i) begin
+      done_valid_q <= 1'b0;
+    end
+  end
+
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_o <= 1'b0;
@@ -457,7 +497,19 @@ module imd_bulk
     end
   end
 
-  assign copy_busy_o = ~free_q;
+  // Keep the busy flags in their own registers, so no inverter sits before the port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_busy_o <= '0;
+    end else begin
+      if (check_write) begin
+        copy_busy_o[free_index] <= 1'b1;
+      end
+      if (done_load) begin
+        copy_busy_o[finish_index] <= 1'b0;
+      end
+    end
+  end
 
   // Register the watchdog's start pulse
   always_ff @(posedge clk or negedge rst_n) begin
@@ -470,8 +522,8 @@ module imd_bulk
   end
 
   // Only an accepted command makes the engine busy, so the registered idle is never late to fall
-  assign idle = (free_q == '1) && !check_valid_q && !done_valid_o && send_empty && !read_valid_q &&
-      !(cmd_valid_i && cmd_ready_o);
+  assign idle = (free_q == '1) && !check_valid_q && !done_valid_q && send_empty && !read_valid_q &&
+      !(cmd_valid_i && cmd_ready_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -501,6 +553,10 @@ module imd_bulk
   cmd_ready_now_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    cmd_ready_o == (!check_valid_q && free_q != '0));
+  port_copies_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_ready_o == cmd_ready_q && read_valid_o == read_valid_q &&
+                   done_valid_o == done_valid_q && copy_busy_o == ~free_q);
   check_slot_free_a :
   assert property (@(posedge clk) disable iff (!rst_n) check_write |-> free[free_index]);
   ack_expected_a :

@@ -176,6 +176,9 @@ module imd_bulk_send
   assign send = desc_valid && packet_valid && (!net_valid_q || net_ready_i);
   assign desc_pop = send && flit_final;
 
+  // Drive the valid port from its own copy. Both registers are kept, because synthesis would
+  // otherwise merge them and put the fanout buffers back in front of the port.
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       net_valid_q <= 1'b0;
@@ -186,13 +189,23 @@ module imd_bulk_send
     end
   end
 
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      net_valid_o <= 1'b0;
+    end else if (send) begin
+      net_valid_o <= 1'b1;
+    end else if (net_ready_i) begin
+      net_valid_o <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (send) begin
       net_flit_o <= flit_next;
     end
   end
 
-  assign net_valid_o = net_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,6 +238,8 @@ module imd_bulk_send
   flit_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    net_valid_o && !net_ready_i |=> net_valid_o && $stable(net_flit_o));
+  port_copy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) net_valid_o == net_valid_q);
 `endif
 
 endmodule

@@ -40,11 +40,19 @@ module imd_mcast #(
 
   logic  [Ports-1:0]            reserved_q;
 
+  // Port copies of the stage registers
+  logic  [Ports-1:0]            port_valid_q;
+  logic  [Ports-1:0][Ports-1:0] port_mask_q;
+  logic  [Ports-1:0][Ports-1:0] port_held_q;
+  logic  [Ports-1:0][AgeW-1:0]  port_age_q;
+
   logic  [Ports-1:0]            stays;
   logic  [Ports-1:0][Ports-1:0] held_next;
   logic  [Ports-1:0]            reserved_next;
   logic  [Ports-1:0]            blocked_stay;
   logic  [Ports-1:0]            blocked_load;
+  logic  [Ports-1:0]            valid_next;
+  logic  [Ports-1:0][AgeW-1:0]  age_next;
 
   // Hold the outputs won until the fork, and keep their reduction in a register
   always_comb begin
@@ -58,17 +66,17 @@ module imd_mcast #(
   always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
       for (int unsigned source = 0; source < Ports; source++) begin
-        holder_o[port][source] = held_q[source][port];
+        holder_o[port][source] = port_held_q[source][port];
       end
     end
   end
 
   assign reserved_o = reserved_q;
 
-  assign stage_valid_o = valid_q;
-  assign stage_mask_o = mask_q;
+  assign stage_valid_o = port_valid_q;
+  assign stage_mask_o = port_mask_q;
   assign stage_allowed_o = allowed_q;
-  assign stage_age_o = age_q;
+  assign stage_age_o = port_age_q;
   assign stage_flit_o = flit_q;
 
   always_comb begin
@@ -97,7 +105,24 @@ module imd_mcast #(
     end
   end
 
+  // Load, age and fork the stages
+  always_comb begin
+    for (int unsigned source = 0; source < Ports; source++) begin
+      valid_next[source] = valid_q[source];
+      age_next[source]   = age_q[source];
+      if (load_i[source]) begin
+        valid_next[source] = 1'b1;
+        age_next[source]   = '0;
+      end else if (fork_i[source]) begin
+        valid_next[source] = 1'b0;
+      end else if (valid_q[source] && age_q[source] != AgeMax) begin
+        age_next[source] = age_q[source] + 1'b1;
+      end
+    end
+  end
+
   // Update the stages
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q    <= '0;
@@ -109,19 +134,15 @@ module imd_mcast #(
     end else begin
       reserved_q <= reserved_next;
       held_q     <= held_next;
+      valid_q    <= valid_next;
+      age_q      <= age_next;
       for (int unsigned source = 0; source < Ports; source++) begin
         if (load_i[source]) begin
-          valid_q[source]   <= 1'b1;
           allowed_q[source] <= !blocked_load[source];
-          age_q[source]     <= '0;
         end else if (fork_i[source]) begin
-          valid_q[source]   <= 1'b0;
           allowed_q[source] <= 1'b0;
         end else begin
           allowed_q[source] <= valid_q[source] && !blocked_stay[source];
-          if (valid_q[source] && age_q[source] != AgeMax) begin
-            age_q[source] <= age_q[source] + 1'b1;
-          end
         end
         for (int unsigned other = 0; other < Ports; other++) begin
           if (load_i[source]) begin
@@ -135,11 +156,36 @@ module imd_mcast #(
     end
   end
 
+  (* keep *)
   always_ff @(posedge clk) begin
     for (int unsigned source = 0; source < Ports; source++) begin
       if (load_i[source]) begin
         flit_q[source] <= head_flit_i[source];
         mask_q[source] <= head_dest_i[source];
+      end
+    end
+  end
+
+  // Drive the ports from copies of the stage registers. Every copy and its original are kept,
+  // because synthesis would otherwise merge each pair and put the fanout buffers back.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_valid_q <= '0;
+      port_held_q  <= '0;
+      port_age_q   <= '0;
+    end else begin
+      port_valid_q <= valid_next;
+      port_held_q  <= held_next;
+      port_age_q   <= age_next;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    for (int unsigned source = 0; source < Ports; source++) begin
+      if (load_i[source]) begin
+        port_mask_q[source] <= head_dest_i[source];
       end
     end
   end
@@ -188,6 +234,11 @@ module imd_mcast #(
     assert property (@(posedge clk) disable iff (!rst_n)
                      fork_i[port] |-> valid_q[port] &&
                                       (mask_q[port] & ~held_q[port] & ~won_i[port]) == '0);
+    port_copy_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     port_valid_q[port] == valid_q[port] && port_held_q[port] == held_q[port] &&
+                     port_age_q[port] == age_q[port] &&
+                     (!valid_q[port] || port_mask_q[port] == mask_q[port]));
     load_free_a :
     assert property (@(posedge clk) disable iff (!rst_n)
                      load_i[port] |-> head_valid_i[port] && head_multi_i[port] &&
