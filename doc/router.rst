@@ -135,7 +135,7 @@ nothing competes with it. The five stages are:
        ``out_flit_o``.
 
 The long paths at 16 ports sit in separate stages. The allocation stage
-starts from the FIFO read pointers, the ages and the room registers, and
+starts from the head registers, the ages and the room registers, and
 ends at the FIFO pointers, the ages, the buffer RAM read address and the
 room registers of the next cycle. It holds the head read, the channel
 pick, one age comparison matrix shared by all outputs and two 16-input
@@ -170,11 +170,11 @@ registered after the buffer read (see Output buffer).
      - Slack
      - Worst path
    * - Request router (``make synth-req_router``)
-     - 329,488
-     - 17,760
-     - -18.9 ps
-     - A bulk FIFO's read pointer through the head's destination, the
-       offer, the arbiters and the fork into a stage's age register.
+     - 336,712
+     - 18,960
+     - +94.6 ps
+     - The reserved register of an output through the stage requests,
+       the offer, the arbiters and the fork into a stage's age register.
    * - Response router (``make synth-rsp_router``)
      - 225,681
      - 10,880
@@ -186,12 +186,15 @@ registered after the buffer read (see Output buffer).
      - +275.7 ps
      - A stage's row register to ``stage_flit_o``.
 
-The request router still fails the clock by 18.9 ps, and it must keep
-190 ps. Before placement a single weak gate on a net of fanout 10 takes
-283 ps of that path, and the fork test after the arbiters feeds the
-stage's registers. The next step is to decide the fork from registered
-held outputs one cycle later, which costs multicast bandwidth unless a
-second stage per input hides it.
+The request router meets the clock by 94.6 ps but must keep 190 ps. Each
+head's destination comes from a register at its FIFO's output (see Input
+buffer), which keeps the FIFO's read multiplexer off the path. Before
+placement the reserved register drives every stage's request through
+unsized inverters and buffers, a single inverter of fanout 16 takes 230
+ps of the path, and the fork test after the arbiters feeds about 235 ps
+of buffers before the stage's registers. The next step is to decide the
+fork from registered held outputs one cycle later, which costs multicast
+bandwidth unless a second stage per input hides it.
 
 The stage's valid, mask, held outputs and age registers also feed logic
 inside the stage, so each has a copy that drives only its port, loaded
@@ -253,12 +256,17 @@ Input buffer
 ============
 
 Each input keeps the flits of both channels in one one-read one-write
-RAM behind ``imd_sram_1r1w``. Only the destination mask and the multicast
-mark of each flit sit in the FIFO of its channel, because the allocator
-reads them in every cycle. Each channel owns ``InDepth`` rows of the RAM
-at a fixed base, and its row pointers advance with the FIFO's push and
-pop. A ``Multicast`` router gives every channel one more row, for the
-reason given under Multicast.
+RAM behind ``imd_sram_1r1w``. Only the destination mask and the
+multicast mark of each flit sit in the FIFO of its channel, because the
+allocator reads them in every cycle. The head entry of each channel sits
+in a register at the output of its FIFO, so the allocator never reads
+through the FIFO's read multiplexer. A flit goes straight into the head
+register when the FIFO behind it is empty, so every head is offered in
+the same cycle as with the FIFO alone, and the head register and FIFO
+together hold at most ``InDepth`` entries. Each channel owns ``InDepth``
+rows of the RAM at a fixed base, and its row pointers advance with the
+FIFO's push and pop. A ``Multicast`` router gives every channel one more
+row, for the reason given under Multicast.
 
 The flit is written in the buffer write stage. In the allocation stage
 the RAM reads the row of the head that the input offers, or the row of

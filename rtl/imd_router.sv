@@ -119,20 +119,58 @@ module imd_router #(
       assign push[port][channel] = in_valid_i[port] &&
           ((Channels == 1) || (in_channel_i[port] == ChannelW'(channel)));
 
+      // Keep each head's destination in a register after the FIFO, so the allocation does not
+      // start behind the FIFO's read multiplexer. A flit goes straight to the head register
+      // when the FIFO behind it is empty, which keeps the timing of every head unchanged.
+      logic                  queue_ready;
+      logic                  queue_valid;
+      entry_t                queue_head;
+      logic [FifoCountW-1:0] queue_count;
+      logic                  head_free;
+      logic                  bypass;
+      logic                  head_valid_q;
+      entry_t                head_q;
+      entry_t                in_entry;
+
+      assign in_entry = '{multi: in_multi[port], dest: in_dest_i[port]};
+      assign head_free = !head_valid_q || pop[port][channel];
+      assign bypass = !queue_valid && head_free;
+      assign push_ready[port][channel] = queue_ready &&
+          (fifo_count[port][channel] != FifoCountW'(InDepth));
+      assign fifo_count[port][channel] = queue_count + FifoCountW'(head_valid_q);
+
       imd_fifo #(
           .entry_t(entry_t),
           .Depth  (InDepth)
       ) u_fifo (
           .clk         (clk),
           .rst_n       (rst_n),
-          .push_valid_i(push[port][channel]),
-          .push_ready_o(push_ready[port][channel]),
-          .push_data_i ('{multi: in_multi[port], dest: in_dest_i[port]}),
-          .pop_valid_o (head_valid[port][channel]),
-          .pop_ready_i (pop[port][channel]),
-          .pop_data_o  (head[port][channel]),
-          .count_o     (fifo_count[port][channel])
+          .push_valid_i(push[port][channel] && push_ready[port][channel] && !bypass),
+          .push_ready_o(queue_ready),
+          .push_data_i (in_entry),
+          .pop_valid_o (queue_valid),
+          .pop_ready_i (head_free),
+          .pop_data_o  (queue_head),
+          .count_o     (queue_count)
       );
+
+      // Refill the head register from the FIFO, or from the input when the FIFO is empty
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          head_valid_q <= 1'b0;
+        end else if (head_free) begin
+          head_valid_q <= queue_valid || (push[port][channel] && push_ready[port][channel]);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (head_free) begin
+          head_q <= queue_valid ? queue_head : in_entry;
+        end
+      end
+
+      assign head_valid[port][channel] = head_valid_q;
+      assign head[port][channel] = head_q;
 
       // Age the head while it waits
       always_ff @(posedge clk or negedge rst_n) begin
