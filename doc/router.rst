@@ -170,11 +170,11 @@ registered after the buffer read (see Output buffer).
      - Slack
      - Worst path
    * - Request router (``make synth-req_router``)
-     - 336,712
-     - 18,960
-     - +94.6 ps
-     - The reserved register of an output through the stage requests,
-       the offer, the arbiters and the fork into a stage's age register.
+     - 340,221
+     - 19,216
+     - +112.7 ps
+     - A stage's allowed register through its request, the offer, the
+       arbiters and the fork into a stage's age register.
    * - Response router (``make synth-rsp_router``)
      - 225,681
      - 10,880
@@ -186,15 +186,17 @@ registered after the buffer read (see Output buffer).
      - +275.7 ps
      - A stage's row register to ``stage_flit_o``.
 
-The request router meets the clock by 94.6 ps but must keep 190 ps. Each
-head's destination comes from a register at its FIFO's output (see Input
-buffer), which keeps the FIFO's read multiplexer off the path. Before
-placement the reserved register drives every stage's request through
-unsized inverters and buffers, a single inverter of fanout 16 takes 230
-ps of the path, and the fork test after the arbiters feeds about 235 ps
-of buffers before the stage's registers. The next step is to decide the
-fork from registered held outputs one cycle later, which costs multicast
-bandwidth unless a second stage per input hides it.
+The request router meets the clock by 112.7 ps but must keep 190 ps.
+Each head's destination comes from a register at its FIFO's output (see
+Input buffer), which keeps the FIFO's read multiplexer off the path, and
+every stage's request reads its own copy of the reserved outputs, kept
+apart from the others in synthesis. Before placement the stage's allowed
+register still drives its requests through unsized inverters and
+buffers, a single inverter of fanout 10 takes 216 ps of the path, and
+the fork test after the arbiters feeds about 215 ps of buffers before
+the stage's registers. The next step is to decide the fork from
+registered held outputs one cycle later, which costs multicast bandwidth
+unless a second stage per input hides it.
 
 The stage's valid, mask, held outputs and age registers also feed logic
 inside the stage, so each has a copy that drives only its port, loaded

@@ -305,6 +305,8 @@ module imd_router #(
     logic  [Ports-1:0]            stage_allowed;
     logic  [Ports-1:0][Ports-1:0] stage_need;
     logic  [Ports-1:0][Ports-1:0] stage_won;
+    logic  [Ports-1:0]            reserved_next;
+    logic  [Ports-1:0][Ports-1:0] request_reserved_q;
 
     always_comb begin
       for (int unsigned port = 0; port < Ports; port++) begin
@@ -318,7 +320,7 @@ module imd_router #(
     // Offer the outputs of a stage's mask that no stage holds, while it may collect
     always_comb begin
       for (int unsigned source = 0; source < Ports; source++) begin
-        stage_request[source] = stage_mask[source] & ~reserved &
+        stage_request[source] = stage_mask[source] & ~request_reserved_q[source] &
             {Ports{stage_allowed[source]}};
         for (int unsigned port = 0; port < Ports; port++) begin
           stage_need[source][port] = stage_mask[source][port] && !holder[port][source];
@@ -338,6 +340,30 @@ module imd_router #(
             ((stage_need[source] & ~stage_won[source]) == '0);
         stage_load[source] = bulk_valid[source] && bulk_multi[source] &&
             (!stage_valid[source] || stage_fork[source]);
+      end
+    end
+
+    // Give each stage's request its own copy of the reserved outputs, so the allocation does not
+    // start behind the fanout tree of one register. The copies follow the stage's held outputs and
+    // carry keep, because synthesis would otherwise merge them into one register again.
+    always_comb begin
+      reserved_next = '0;
+      for (int unsigned port = 0; port < Ports; port++) begin
+        for (int unsigned source = 0; source < Ports; source++) begin
+          reserved_next[port] |= !stage_fork[source] &&
+              (holder[port][source] || stage_won[source][port]);
+        end
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        request_reserved_q <= '0;
+      end else begin
+        for (int unsigned source = 0; source < Ports; source++) begin
+          request_reserved_q[source] <= reserved_next;
+        end
       end
     end
 
@@ -734,6 +760,14 @@ module imd_router #(
     assert property (@(posedge clk) disable iff (!rst_n)
                      bulk_age[port] == (stage_valid[port] ? stage_age[port] :
                                         age_q[port][BulkChannel]));
+  end
+
+  if (Multicast) begin : g_reserved_check
+    for (genvar source = 0; source < Ports; source++) begin : g_source
+      reserved_copy_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_mcast.request_reserved_q[source] == reserved);
+    end
   end
 
   multicast_two_channels_a :
