@@ -119,20 +119,58 @@ module imd_router #(
       assign push[port][channel] = in_valid_i[port] &&
           ((Channels == 1) || (in_channel_i[port] == ChannelW'(channel)));
 
+      // Keep each head's destination in a register after the FIFO, so the allocation does not
+      // start behind the FIFO's read multiplexer. A flit goes straight to the head register
+      // when the FIFO behind it is empty, which keeps the timing of every head unchanged.
+      logic                  queue_ready;
+      logic                  queue_valid;
+      entry_t                queue_head;
+      logic [FifoCountW-1:0] queue_count;
+      logic                  head_free;
+      logic                  bypass;
+      logic                  head_valid_q;
+      entry_t                head_q;
+      entry_t                in_entry;
+
+      assign in_entry = '{multi: in_multi[port], dest: in_dest_i[port]};
+      assign head_free = !head_valid_q || pop[port][channel];
+      assign bypass = !queue_valid && head_free;
+      assign push_ready[port][channel] = queue_ready &&
+          (fifo_count[port][channel] != FifoCountW'(InDepth));
+      assign fifo_count[port][channel] = queue_count + FifoCountW'(head_valid_q);
+
       imd_fifo #(
           .entry_t(entry_t),
           .Depth  (InDepth)
       ) u_fifo (
           .clk         (clk),
           .rst_n       (rst_n),
-          .push_valid_i(push[port][channel]),
-          .push_ready_o(push_ready[port][channel]),
-          .push_data_i ('{multi: in_multi[port], dest: in_dest_i[port]}),
-          .pop_valid_o (head_valid[port][channel]),
-          .pop_ready_i (pop[port][channel]),
-          .pop_data_o  (head[port][channel]),
-          .count_o     (fifo_count[port][channel])
+          .push_valid_i(push[port][channel] && push_ready[port][channel] && !bypass),
+          .push_ready_o(queue_ready),
+          .push_data_i (in_entry),
+          .pop_valid_o (queue_valid),
+          .pop_ready_i (head_free),
+          .pop_data_o  (queue_head),
+          .count_o     (queue_count)
       );
+
+      // Refill the head register from the FIFO, or from the input when the FIFO is empty
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          head_valid_q <= 1'b0;
+        end else if (head_free) begin
+          head_valid_q <= queue_valid || (push[port][channel] && push_ready[port][channel]);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (head_free) begin
+          head_q <= queue_valid ? queue_head : in_entry;
+        end
+      end
+
+      assign head_valid[port][channel] = head_valid_q;
+      assign head[port][channel] = head_q;
 
       // Age the head while it waits
       always_ff @(posedge clk or negedge rst_n) begin
@@ -267,6 +305,8 @@ module imd_router #(
     logic  [Ports-1:0]            stage_allowed;
     logic  [Ports-1:0][Ports-1:0] stage_need;
     logic  [Ports-1:0][Ports-1:0] stage_won;
+    logic  [Ports-1:0]            reserved_next;
+    logic  [Ports-1:0][Ports-1:0] request_reserved_q;
 
     always_comb begin
       for (int unsigned port = 0; port < Ports; port++) begin
@@ -280,7 +320,7 @@ module imd_router #(
     // Offer the outputs of a stage's mask that no stage holds, while it may collect
     always_comb begin
       for (int unsigned source = 0; source < Ports; source++) begin
-        stage_request[source] = stage_mask[source] & ~reserved &
+        stage_request[source] = stage_mask[source] & ~request_reserved_q[source] &
             {Ports{stage_allowed[source]}};
         for (int unsigned port = 0; port < Ports; port++) begin
           stage_need[source][port] = stage_mask[source][port] && !holder[port][source];
@@ -300,6 +340,30 @@ module imd_router #(
             ((stage_need[source] & ~stage_won[source]) == '0);
         stage_load[source] = bulk_valid[source] && bulk_multi[source] &&
             (!stage_valid[source] || stage_fork[source]);
+      end
+    end
+
+    // Give each stage's request its own copy of the reserved outputs, so the allocation does not
+    // start behind the fanout tree of one register. The copies follow the stage's held outputs and
+    // carry keep, because synthesis would otherwise merge them into one register again.
+    always_comb begin
+      reserved_next = '0;
+      for (int unsigned port = 0; port < Ports; port++) begin
+        for (int unsigned source = 0; source < Ports; source++) begin
+          reserved_next[port] |= !stage_fork[source] &&
+              (holder[port][source] || stage_won[source][port]);
+        end
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        request_reserved_q <= '0;
+      end else begin
+        for (int unsigned source = 0; source < Ports; source++) begin
+          request_reserved_q[source] <= reserved_next;
+        end
       end
     end
 
@@ -696,6 +760,14 @@ module imd_router #(
     assert property (@(posedge clk) disable iff (!rst_n)
                      bulk_age[port] == (stage_valid[port] ? stage_age[port] :
                                         age_q[port][BulkChannel]));
+  end
+
+  if (Multicast) begin : g_reserved_check
+    for (genvar source = 0; source < Ports; source++) begin : g_source
+      reserved_copy_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       g_mcast.request_reserved_q[source] == reserved);
+    end
   end
 
   multicast_two_channels_a :
