@@ -1481,19 +1481,20 @@ cycle it enters the next one.
        link register. The issue skid register and the injection queue
        are passed while empty, so neither adds a cycle.
      - 4
-   * - Request router, link register to target ingress
-     - 4
+   * - Request router, link register to target ingress, with the
+       output register after the buffer read
+     - 5
    * - Target, ingress to response flit out (offer, grant and bank
        stages)
      - 7
-   * - Response router
-     - 4
+   * - Response router, with the output register after the buffer read
+     - 5
    * - Response flit in to last lane on the warp response port
      - 3
    * - Three more flits, one per cycle
      - 3
    * - Total, against the target of 30
-     - 25
+     - 27
 
 These are budgets. The measured latency is given with the test results
 of ``make test-top`` (``latency``).

@@ -28,10 +28,10 @@ Imst-DSM is a distributed shared-memory fabric for a GPU processing cluster of u
 ## Features
 
 - Remote loads and stores of 1, 2, 4, 8 and 16 bytes per lane, coalesced into 32-byte sector flits, with lane-order reassembly and per-lane status.
-- Integer atomics on 32 and 64 bits (add, signed and unsigned min and max, and, or, xor, exchange, CAS), FP32 add, min and max, and FP16x2 and BF16x2 adds with round-to-nearest-even, in a four-stage pipeline with same-address forwarding.
+- Integer atomics on 32 and 64 bits (add, signed and unsigned min and max, and, or, xor, exchange, CAS), FP32 add, min and max, and FP16x2 and BF16x2 adds with round-to-nearest-even, in a pipeline of four stages and a write-back register, with same-address forwarding.
 - Own-rank accesses through the local queue in program order with the local port.
 - Request network with ordered and bulk channels and response network, both credit-based crossbars with an age-based separable allocator and an output speedup of two. A multicast flit is forked to its whole mask in one cycle once credit is held on every output.
-- Per-bank arbitration with partial grants, conflict replay, pair grants for 64-bit values and a work-conserving remote share of all bank cycles.
+- A bank path of registered offer, grant and bank stages, with per-bank partial grants, conflict replay, pair grants for 64-bit values and a work-conserving remote share of all bank cycles.
 - SECDED per 32-bit word with correction, scrubbing, poison and one-shot error injection.
 - Acknowledgment counters per destination and epoch, releases and acquires at block, cluster and device scope, the L1 drain and invalidate handshakes, and the release status of posted errors.
 - Transaction barriers updated as 64-bit read-modify-writes in the atomic unit, byte counts combined per 128-byte packet, and up to 64 parked waits per SM woken by one response beat.
@@ -79,72 +79,68 @@ Targets from `make model` on run outside CI. The tests are described in Verifica
 
 ## Results
 
+Figures from `make ci` unless another target is named.
+
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
-| Uncontended 128 B `dsm.ld`, command beat to last lane | 30 cycles at 2, 8 and 16 SMs | 23 cycles at 4 and 16 SMs | `make test-top` (`latency`) |
-| All-to-all 128 B stores, 16 SMs, local traffic on half the bank cycles, worst SM | 75% of 32 B/cycle | 75.6% (mean 77.9%) | `make test-top` (`alltoall`) |
+| Uncontended 128 B `dsm.ld`, command beat to last lane | 30 cycles at 2, 8 and 16 SMs | 27 cycles at 2, 4, 7, 8 and 16 SMs | `make test-top` (`latency`) |
+| All-to-all 128 B stores, 16 SMs, local traffic on half the bank cycles, worst SM | 75% of 32 B/cycle | 76.5% (mean 79.0%) | `make test-top` (`alltoall`) |
 | Permutation stores, 16 SMs | 90% | 100% | `make test-top` (`permutation`) |
 | `cbar`, 16 SMs arriving together, last arrive to release beat | 20 cycles | 18 (1 warp per block), 13 (16 warps) | `make test-top` (`cbar_latency`) |
 | Remote share under saturating local traffic, 1,000-cycle windows, 32 banks | 8,000 words at 4/16, 4,000 at 2/16 | 8,000, and 4,056 in the lowest window | `make test-top` (`share`) |
-| Lines, branches, cover points, 4-SM top-level tests | 90%, 90%, all | 99.6%, 98.7%, 95 of 95 (71 tests) | `make coverage` |
-| Mutants | 30, at most 2 waived | 29 rows (M02 gone), M05 and M09 waived, M03, M12 and M14 equivalent by eqy, M17 killed by a proof, the rest by tests | `make mutants` |
-| Message and atomic pipeline models | no error | 569,179 and 1,115,287 states, no error | `make model` |
-| CI | half an hour | `copy_bandwidth` at 7 SMs the only failure, 27 min with 6 jobs, 82 min with 2 | `make ci` |
-| Control outputs known after reset from X | every output | every unit, and the stitched 4-SM block | `make xstart`, `make xstart-top` |
-| Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) | `make gate-test`, `make gate-test-units` |
+| 16 KiB unicast copy counted into a barrier on its banks, against uncounted | 90% | 29.74 against 30.01 B/cycle (99.1%) at 2, 4, 8 and 16 SMs, 29.68 against 29.95 at 7 SMs with 16 banks | `make test-top` (`copy_bandwidth`) |
+| 16 KiB multicast tile counted into each destination's barrier, against uncounted | 90% | 29.52 against 29.79 B/cycle to each of 4 SMs at 16 SMs (99.1%), 99.1% at 2, 4 and 7 SMs | `make test-top` (`copy_tile`) |
+| 64 KiB multicast copy to 15 SMs at 16 SMs, and to 3 SMs at 4 SMs | none stated | 31.25 and 31.43 B/cycle to each | `make test-top` (`copy_bandwidth`) |
+| Lines, branches, cover points, 4-SM top-level tests | 90%, 90%, all | 99.7%, 98.6%, 95 of 95 (72 tests) | `make coverage` |
+| Mutants | 30, at most 2 waived | MUTANTS_RESULT | `make mutants` |
+| Message and bank pipeline models | no error | 569,179 and 591,539 states, no error, and each of 8 faulty copies of the pipeline model fails | `make model` |
+| CI | half an hour | every test passes, 27 min with 8 jobs | `make ci` |
+| Control outputs known after reset from X | every output | every unit, and the stitched 4-SM block, of an earlier RTL | `make xstart`, `make xstart-top` |
+| Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) of an earlier RTL | `make gate-test`, `make gate-test-units` |
 | Cluster barrier alone, last arrival to release, 16 SMs | 12-cycle budget | 2 cycles | `make test-cbar` |
-| 16 KiB unicast copy counted into a barrier on its banks, against uncounted | 90% | 30.3 against 30.6 B/cycle (99%) at 2, 4 and 8 SMs, 24.6 against 30.5 (80%) at 7 SMs with 16 banks | `make test-top` (`copy_bandwidth`) |
-| 64 KiB multicast copy to 15 SMs at 16 SMs, and to 3 SMs at 4 SMs | none stated | 31.4 and 31.6 B/cycle to each | `make test-top` (`copy_bandwidth`) |
 
-Synthesis of the default build, 533 MHz, slow corner, before placement. Cells exclude RAM macros.
+Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%). Cells exclude RAM macros. Every unit needs 190 ps of slack. Each figure is from one run of its make target. The atomic unit, the target's warp head, bank ports and response parts, and the response router were synthesized before their last change, so their figures are of the version before it.
 
 | Unit | Instances | Cells | Worst setup slack | Make target |
 |---|---|---|---|---|
-| Request agent | 16 | 192,153 | +447 ps | `make synth-req_agent` |
-| Target, with atomic unit and transaction barriers | 16 | 317,126 | −2,823 ps | `make synth-target` |
-| Request router, 16 ports, 2 channels | 1 | 296,670 | −459 ps | `make synth-req_router` |
-| Response router, 16 ports, 1 channel | 1 | 210,841 | +336 ps | `make synth-rsp_router` |
-| Control | 1 | 48,510 | +462 ps | `make synth-ctrl` |
-| Scope unit | 16 | 7,890 | +874 ps | `make synth-scope` |
-| Transaction barriers | in the target | 9,236 | +738 ps | `make synth-txbar` |
-| Bulk engine | 16 | 32,983 | +390 ps | `make synth-bulk` |
-| Multicast stage | in the request router | 30,525 | +766 ps | `make synth-mcast` |
-| Cluster barrier | 1 | 2,222 | +1,147 ps | `make synth-cbar` |
-| Whole block, units times instances | | 9,360,675 | not run | `make synth` |
+| Request agent | 16 | 204,852 | +245.1 ps | `make synth-req_agent` |
+| Target: warp head | 16 | 131,374 | −983.6 ps | `make synth-target_warp` |
+| Target: arbiter | 16 | 4,929 | −1,705.4 ps | `make synth-target_arb` |
+| Target: bank macros and read decode | 16 | 14,979 | −1,226.0 ps | `make synth-target_banks` |
+| Target: bank ports, scrub queue and error report | 16 | 12,090 | −208.9 ps | `make synth-target_core` |
+| Target: ordered flit head | 16 | 7,118 | −1,037.6 ps | `make synth-target_flit_ordered` |
+| Target: response parts (slots, local crossbar, merge, acknowledgments) | 16 | 2,699 to 18,422 each | +197.1 to +277.0 ps | `make synth-target_lrsp_slots` and others |
+| Atomic unit | 16 | 12,776 | +214 ps | `make synth-atomic` |
+| Transaction barriers | 16 | 9,155 | +6.0 ps | `make synth-txbar` |
+| Request router, 16 ports, 2 channels | 1 | 340,221 | +112.7 ps | `make synth-req_router` |
+| Response router, 16 ports, 1 channel | 1 | 225,681 | +275.8 ps | `make synth-rsp_router` |
+| Multicast stage, with the router's row type | in the request router | 11,584 | +275.7 ps | `make synth-mcast` |
+| Bulk engine | 16 | 32,129 | +207.2 ps | `make synth-bulk` |
+| Scope unit | 16 | 9,166 | +195.9 ps | `make synth-scope` |
+| Control | 1 | 48,681 | +164.7 ps | `make synth-ctrl` |
+| Cluster barrier | 1 | 2,222 | +271.3 ps | `make synth-cbar` |
+| Whole target, whole block | | | not run | `make synth-target`, `make synth` |
 
 Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast (BC) corners. A unit passes with every net routed, no DRC violation and no negative slack.
 
 | Unit | Cells | WC setup | WC hold | BC setup | BC hold | Result | Make target |
 |---|---|---|---|---|---|---|---|
-| Cluster barrier | 143 | +1,207.4 | +44.8 | +1,362.9 | +41.2 | pass | `make pnr-cbar` |
-| Scope unit | 6,173 | +606.1 | +37.5 | +949.7 | +33.3 | pass | `make pnr-scope` |
-| Control | 14,060 | +455.0 | +26.4 | +1,000.7 | +27.2 | pass | `make pnr-ctrl` |
-| Multicast stage | 5,304 | +458.9 | +60.4 | +917.4 | +38.5 | pass | `make pnr-mcast` |
-| Transaction barriers | 9,097 | +458.2 | +39.4 | +777.0 | +37.3 | pass | `make pnr-txbar` |
-| Bulk engine | 33,542 | not run | | | | | `make pnr-bulk` |
-| Request router | 30,276 | not run | | | | | `make pnr-req_router` |
-| Response router | 20,787 | not run | | | | | `make pnr-rsp_router` |
-| Request agent | 193,546 | not run | | | | | `make pnr` |
-| Target, as its parts | 320,411 | not run | | | | | `make pnr-target_banks` and others |
-
-The synthesis and layout figures were measured with 375 ps of delay outside every input and output.
+| Cluster barrier | 143 | +226.1 | +44.8 | +309.3 | +41.2 | pass | `make pnr-cbar` |
+| Response router | 20,787 | | | | | fails, see known issues | `make pnr-rsp_router` |
+| Every other unit and target part | | | | | | not run on the present RTL and SDC | `make pnr` |
 
 ## Known issues
 
-Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing.
+Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing. No test fails today.
 
-- `copy_bandwidth` fails at 16 banks (80% of the uncounted rate, and 79.1% in `txbar_bulk_rate` of `make test-target`), because a 128-byte packet writes each bank twice and leaves the barrier's banks no cycle for the update.
-- The target misses 533 MHz by 2,823 ps (`make synth`), and every path of it with less than 190 ps of slack is still open. The worst runs from the atomic pipeline's correct stage through the warp head and the arbiter's grants into a bank macro, and the target document gives the attempts to close it.
-- The request router misses by 459 ps (`make synth`), from a multicast stage's held outputs through the allocation into an output's room register, which must be split as the router document describes.
-- Crossings through the node glue fail by up to 6,085 ps (`make budgets-block`), because `make gate-netlist` maps the glue without constraints, buffering or sizing.
-- The block timing empties nodes 1 to 3 to their ports, so their loads are missing, it has an ideal clock, no wire parasitics and no hold check, and it times the multicast stage only inside the request router.
-- No 16-SM block is stitched, so no crossing of the default build is timed, and 16-SM unit budgets exist only for the request agent, routers, scope unit and control.
-- The bulk engine has no routed layout, because its detailed routing at 13% utilization needs more than 19 GB (`make pnr-bulk`).
-- Neither router is laid out, because their 96 and 84 RAM macros need a floorplan of their own.
-- No target part is routed: the banks and arbiter miss setup after global routing (−944, −1,287 ps), and the warp head (101,746 cells) and local response slots (80,852) are past the 60,000 cells one build machine can lay out. The target's own logic (10,788) is in no part.
-- The request agent (193,546 cells) is not split, and its coalescer (66,082 cells of its own) is past 60,000 alone until the lane images are kept as a module of their own.
-- `make gate-test` has not run on the whole stitched netlist, because its build needs about 10 GB.
-- The multicast stage is synthesized and laid out alone with the whole request flit, where the router passes it 16-bit row numbers, so its rows describe a larger stage and its netlist fails the width check of `make gate-test-mcast` until a wrapper sets the router's flit type.
+- The target misses 533 MHz. With the bank path in offer, grant and bank stages its parts miss by up to 1,705 ps (`make synth-target_arb`): the grant stage still picks the atomic operation and runs the per-bank grant chain in one cycle, and the warp head, flit heads and read decode have paths from an input to an output or late outputs. This is the first attempt at the new structure, and the target document gives each part. The whole target has not been synthesized (`make synth-target`).
+- The request router has +112.7 ps (`make synth-req_router`), short of 190 ps after two attempts, on the path from a multicast stage's registers through the allocation and the fork into the stage's age register.
+- The transaction barriers (+6.0 ps, `idle_o`), the control unit (+164.7 ps, the ECC injection outputs) and the target's local response slots (+197.1 ps before their last change) are short of, or near, 190 ps.
+- The node still places logic between units on the response side: the response credit counter and the destination decode between the target and the response router, and the decode of bulk acknowledgments in front of the bulk engine. The stitched netlist has not been timed with glue that the flow has buffered, and `make budgets` has not been run on the present RTL.
+- No 16-SM block is stitched, so no crossing of the default build is timed.
+- Only the cluster barrier is laid out with the present RTL and SDC. The response router fails in three floorplans: every input bit written into an input buffer macro needs hold buffers, because the macro's 50 ps hold exceeds the 40 ps minimum input delay, and at 30% utilization global routing overflows (4,850) while at 40% and 20% the hold buffers do not fit (`make pnr-rsp_router`). The request router has the same input buffers and is not laid out.
+- The target's warp head (131,374 cells at 16 SMs) is one part, past the 60,000 cells a build machine can lay out at 4 SMs, and the request agent (193,546 cells at 4 SMs) is not split.
+- `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` last ran on an earlier RTL.
+- Dependent integer atomics on one word run at about one per 1.7 cycles (`make test-target`, `forwarding`), below the one per cycle the target document states.
 - The router (2 ports, depths 12 and 9) and scope unit (2 SMs, depth 10) proofs are bounded, because neither PDR nor deeper checks finished in minutes (`make formal`).
-- The Murphi pipeline model leaves out the bulk head's barrier update register, and `make model` and the target's own remote-share measurement were not run again for this release.
-- The 16-SM copy figures predate the bulk head's change to not waiting for its barrier updates, and no test measures a 16-SM or multicast copy counted into a barrier.
+- The pipeline model leaves out warp waves, lane sharing, merges, bulk data words, the response slots and the remote deficit (`make model`).
