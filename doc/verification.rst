@@ -456,11 +456,11 @@ list. The load latency is the same in every configuration.
    * - Measurement
      - Result
      - Target
-   * - 128-byte ``dsm.ld`` latency at 4 and 16 SMs
-     - 23 cycles
+   * - 128-byte ``dsm.ld`` latency at 2, 4, 7, 8 and 16 SMs
+     - 27 cycles
      - 30 cycles
    * - All-to-all stores, 16 SMs
-     - worst SM 75.6%, mean 77.9%
+     - worst SM 76.5%, mean 79.0%
      - 75%
    * - Permutation stores, 16 SMs
      - every SM 100%
@@ -471,30 +471,25 @@ list. The load latency is the same in every configuration.
    * - Remote share 2/16, 16 SMs, 32 banks
      - 4,056 words in the lowest window
      - 4,000 words
-   * - Counted copy rate, 4 SMs (``copy_bandwidth``)
-     - 51.1% (15.63 of 30.57 B/cycle), fails
+   * - Counted copy rate at 2, 4, 8 and 16 SMs (``copy_bandwidth``)
+     - 99.1% (29.74 of 30.01 B/cycle)
+     - 90%
+   * - Counted copy rate, 7 SMs with 16 banks (``copy_bandwidth``)
+     - 99.1% (29.68 of 29.95 B/cycle)
      - 90%
    * - Counted tile multicast to 4 SMs, 16 SMs (``copy_tile``)
-     - 99.3% (30.12 of 30.34 B/cycle in both phases), last wait done 538
+     - 99.1% (29.52 of 29.79 B/cycle in both phases), last wait done 547
        cycles after the copy was queued
      - 90%
-   * - Counted tile multicast to 3 SMs, 4 SMs (``copy_tile``)
-     - 99.3% (30.17 of 30.40 B/cycle in both phases), last wait done 538
-       cycles after the copy was queued
+   * - Counted tile multicast to 3 SMs, 4 and 7 SMs (``copy_tile``)
+     - 99.1% in both phases
      - 90%
    * - Counted tile copy to 1 SM, 2 SMs (``copy_tile``)
-     - 99.3% (30.34 of 30.57 B/cycle in both phases)
-     - 90%
-   * - Counted tile multicast to 3 SMs, 7 SMs with 16 banks
-       (``copy_tile``)
-     - 80.6% (24.45 of 30.34 B/cycle in both phases), fails
+     - 99.1% in both phases
      - 90%
 
 Without ``MCAST`` (``8sm_nofeat``) the tile case checks only that the
-multicast is refused as unsupported. With 16 banks the counted tile falls
-short for the same reason as the counted unicast copy: every 128-byte
-packet writes each bank twice, so the barrier's banks have no free cycle
-for its updates.
+multicast is refused as unsupported.
 
 The all-to-all figure depends on the random destinations. An earlier
 build gave a worst SM of 72.1% with the same seed, so the design sits at
@@ -641,7 +636,7 @@ Coverage results
 ----------------
 
 The figures below come from one run of ``make coverage`` on the
-``4sm_64k`` build with the 62 tests of the group ``all``, every one of
+``4sm_64k`` build with the 72 tests of the group ``all``, every one of
 which passed and left data.
 
 .. list-table::
@@ -653,13 +648,13 @@ which passed and left data.
      - Branches
      - Cover points
    * - Top-level tests
-     - 2,961 of 2,987 (99.1%)
-     - 1,037 of 1,069 (97.0%)
-     - 87 of 87
+     - 3,680 of 3,692 (99.7%)
+     - 1,231 of 1,249 (98.6%)
+     - 95 of 95
    * - Target
      - 90%
      - 90%
-     - 87
+     - 95
 
 The misses are these. No test reads or writes the watchdog limit and
 expiry registers (``imd_ctrl``), and some watchdog passes and error log
