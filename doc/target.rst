@@ -363,11 +363,11 @@ flops. An operation that enters in cycle T writes its banks in cycle T+4.
    * - Correct
      - T+1
      - SECDED correction of ``read_code_i``, the forwarding multiplexer,
-       floating-point unpack and exponent compare, and the register of
-       the ECC report
+       floating-point unpack and classification, and the register of the
+       ECC report
    * - Execute
      - T+2
-     - Integer function, merge, barrier update, floating-point magnitude
+     - Integer function, merge, barrier update, floating-point exponent
        compare, alignment, add and normalize
    * - Round
      - T+3
@@ -378,13 +378,47 @@ flops. An operation that enters in cycle T writes its banks in cycle T+4.
      - The register drives the bank write, ``done_o`` and the forwarded
        value
 
-The correct stage keeps only the exponent differences of the
-floating-point operation, both ways, and the execute stage picks the
-distance from them. Behind the bank read, the correction and the
-forwarding multiplexer, the whole alignment left the correct stage
-107 ps short of the period, and 90 ps short with only the shift moved
-out, while the execute stage had more than 500 ps to spare
-(``make synth-atomic``).
+The correct stage only unpacks and classifies the floating-point
+operands, and the execute stage compares and aligns them. Behind the bank
+read, the correction and the forwarding multiplexer, the whole alignment
+left the correct stage 107 ps short of the period. With the shift moved
+to the execute stage it was 90 ps short, and with the magnitude compare
+moved as well it kept 137 ps, below the 190 ps margin that every stage
+keeps, while the execute stage had 500 ps to spare (``make synth-atomic``).
+
+``make synth-atomic`` synthesizes the unit alone in the default build
+(16 SMs, 32 banks) with ``syn/imd.sdc``, so ``read_code_i`` arrives at 30 %
+of the period and every output is due at 20 %. The unit maps to 12,776
+cells and 1,152 flops, and its worst slack before placement is +214 ps, on
+``correct_stage_o`` from the ``correct_valid`` flop at 161 ps.
+
+.. list-table:: Worst slack of each stage before placement (``make synth-atomic``)
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Stage
+     - Worst path
+     - Slack (ps)
+   * - Correct
+     - ``read_code_i`` through correction and forwarding to the
+       floating-point unpack register
+     - +292
+   * - Correct
+     - ``read_code_i`` to the registered ECC report
+     - +277
+   * - Correct
+     - ``read_code_i`` through correction and forwarding to the execute
+       registers
+     - +389
+   * - Execute
+     - Floating-point compare, alignment, add and leading-zero count
+     - +562
+   * - Execute
+     - Forwarded operand through the integer function
+     - +608
+   * - Round
+     - Rounding and ECC encoding into ``wb_code_o``
+     - +582
 
 .. list-table:: Ports of ``imd_atomic``
    :header-rows: 1
@@ -455,8 +489,8 @@ operation waits while an operation on one of its words one stage ahead
 is a floating-point operation or it is one itself, and while the
 operation two ahead is a floating-point operation. The wait is at most
 two cycles. A floating-point operation behind an integer operation one
-ahead waits one cycle, because its exponent compare needs the old value
-in the correct stage. The bound cannot be shorter for a floating-point
+ahead waits one cycle, because its unpack needs the old value in the
+correct stage. The bound cannot be shorter for a floating-point
 operation behind another, because the rounded value must reach the
 correct stage.
 

@@ -94,6 +94,7 @@ module imd_atomic
   logic                                round_force;
   logic                                round_poisoned;
   logic                                round_write;
+  logic                                round_reserve;
   logic                                round_flip;
   logic       [  WordW-1:0]            fp_result;
   logic       [       63:0]            final_value;
@@ -122,12 +123,14 @@ module imd_atomic
   logic       [        1:0][WordW-1:0] written_word;
   logic       [        1:0]            written_poison;
 
-  // Advance valid bits
+  // Advance valid bits. The reservation bit has its own flop, because round_write fans out into
+  // the forwarding and would reach round_stage_o too late.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       correct_valid  <= 1'b0;
       execute_valid  <= 1'b0;
       round_valid    <= 1'b0;
+      round_reserve  <= 1'b0;
       wb_stage_valid <= 1'b0;
       wb_write       <= 1'b0;
       wb_done_valid  <= 1'b0;
@@ -136,8 +139,9 @@ module imd_atomic
       correct_valid  <= enter_i;
       execute_valid  <= correct_valid;
       round_valid    <= execute_valid;
+      round_reserve  <= execute_valid && (execute_request || execute_force) && !execute_poisoned;
       wb_stage_valid <= round_valid;
-      wb_write       <= round_valid && round_write;
+      wb_write       <= round_reserve;
       wb_done_valid  <= round_valid && round_op.kind != AopScrub;
       written_valid  <= wb_stage_valid;
     end
@@ -508,7 +512,7 @@ module imd_atomic
     round_stage_o.fp      = round_fp;
     round_stage_o.pair    = round_op.pair;
     round_stage_o.words   = round_op.words;
-    round_stage_o.write   = round_valid && round_write;
+    round_stage_o.write   = round_reserve;
   end
 
   assign idle_o = !correct_valid && !execute_valid && !round_valid && !wb_stage_valid;

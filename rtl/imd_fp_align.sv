@@ -11,7 +11,6 @@ module imd_fp_align
 );
 
   localparam int unsigned Sources = 2;
-  localparam int unsigned Old = 0;
   localparam int unsigned Operand = 1;
 
   fp_format_e format;

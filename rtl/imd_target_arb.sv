@@ -74,8 +74,8 @@ module imd_target_arb
     end
   end
 
-  // A result in the round stage is final when the next operation reads it, and the write-back
-  // register's banks are reserved in its own cycle
+  // The interlock reads the correct and execute stages only, and the banks of a write-back come
+  // from the write-back register in its own cycle
   logic unused_stage_write;
   assign unused_stage_write = correct_stage_i.write ^ execute_stage_i.write;
 
