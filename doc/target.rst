@@ -188,7 +188,10 @@ warp as one ``wrsp_t`` beat on ``done_o``, so all warps of one flip leave
 together. ``wait_busy_o`` shows the parked warps and ``wait_start_o``
 pulses in the cycle after a warp parks. A wait retires from the local
 queue in the cycle after its read is granted. The barrier engine drives
-every output from its own flops, the read it offers included.
+every output from its own flops, the read it offers included. Its worst
+output path before placement is ``idle_o``, which combines the 64 ready
+flags of the table and arrives at 369 ps, 6 ps inside the output budget
+(``make synth-txbar``).
 
 An uncorrectable barrier word is never written. The error is reported
 with ``ErrUncorrected``, every warp parked on the barrier completes with
