@@ -544,7 +544,8 @@ whose last wave is read in cycle ``T`` can leave in cycle ``T + 3``.
        of the read lanes and the register of the decoded bank data
    * - ``imd_target_lrsp_lanes``
      - One per group of eight lanes: the crossbar from every bank to its
-       lanes, their data in every slot and a copy of the drain pointer
+       lanes, their data in every slot and copies of the allocation and
+       drain pointers
 
 ``local_write_done_o`` pulses once per local-port write, in acceptance
 order, in the cycle after its last word or merge is written. Because the
@@ -922,6 +923,12 @@ the paths that end in it.
      - +741
      - ``wait_start_o[18]``
 
+The rows of ``u_lrsp``, ``g_rsp`` and ``u_merge`` were measured before
+the response modules took registered outputs and the local responses
+were split into lane groups, and ``make synth-target`` has not been run
+on the present response modules. Their figures as units of their own are
+in the table of the next section.
+
 The load decode compares each pair of lanes once (496 word compares). The
 leader of each word, the lowest eligible lane of each bank and the lowest
 partial-word leader are one-hot picks with a prefix OR of logarithmic
@@ -985,22 +992,22 @@ of a part, a wrapper under ``syn/`` instantiates it exactly as
      - +593.2
    * - ``target_rsp_ordered``
      - ``imd_target_rsp``
-     - 10,801
-     - 1,328
+     - 15,639
+     - 2,281
      - 0
-     - +1,040.6
+     - +239.1
    * - ``target_rsp_own``
      - ``imd_target_rsp_own``
-     - 11,471
-     - 1,328
+     - 14,653
+     - 2,281
      - 0
-     - +1,040.6
+     - +239.1
    * - ``target_bulk``
      - ``imd_target_bulk``
-     - 2,663
-     - 418
+     - 2,699
+     - 435
      - 0
-     - +899.0
+     - +231.2
    * - ``target_arb``
      - ``imd_target_arb``
      - 4,253
@@ -1009,10 +1016,10 @@ of a part, a wrapper under ``syn/`` instantiates it exactly as
      - -1,219.8
    * - ``target_merge``
      - ``imd_target_merge``
-     - 754
-     - 7
+     - 9,226
+     - 1,454
      - 0
-     - +825.1
+     - +204.2
    * - ``atomic``
      - ``imd_atomic``
      - 12,499
@@ -1031,12 +1038,18 @@ of a part, a wrapper under ``syn/`` instantiates it exactly as
      - 1,946
      - 0
      - not run
-   * - ``target_lrsp``
-     - ``imd_target_lrsp``
-     - 80,852
-     - 4,055
+   * - ``target_lrsp_slots``
+     - ``imd_target_lrsp_slots``
+     - 13,803
+     - 2,833
      - 0
-     - +977.1
+     - +197.1
+   * - ``target_lrsp_lanes``
+     - ``imd_target_lrsp_lanes``
+     - 18,422
+     - 1,646
+     - 0
+     - +277.0
 
 Cells and flops are from ``make pnr-synth-UNIT`` and the slack from
 ``make pnr-timing-UNIT``, which runs the timing step of ``make synth`` on
@@ -1047,13 +1060,28 @@ maps the part again. The arbiter misses the period on its own, from the
 atomic pipeline's stage inputs through the choice of the operation to
 its deficit counters.
 
+The rows of the response parts (``target_rsp_ordered``,
+``target_rsp_own``, ``target_bulk``, ``target_merge``,
+``target_lrsp_slots`` and ``target_lrsp_lanes``) come from the present
+response modules, on which ``make pnr-synth-target`` has not been run, so
+their flops have not been compared with the whole target. Every output
+of these parts comes from a flop or one gate after it, and none has a
+path from an input. In the default build, ``make synth-UNIT`` gives the
+same slack for ``target_lrsp_lanes`` (+277.0 ps) and ``target_merge``
+(+204.2 ps). ``imd_target_lrsp`` as one unit (``make synth-target_lrsp``)
+has +186.3 ps, from the slot ring's drain flag, which there also drives
+the four lane groups, to ``rsp_valid_o``.
+
 The warp head is still past 60,000 cells, so ``make pnr`` fails on it
 (``PNR_TOO_LARGE`` in ``syn/pnr.mk``). It holds 14,608 cells of its own,
 its load decode 37,314 and each of its 32 bank picks 1,557. The local
 responses are laid out as two parts, ``target_lrsp_slots`` and
 ``target_lrsp_lanes``. The four lane groups share one layout, because the
 group changes no logic, and together they hold the crossbar that gives
-each of the 32 lanes a word from any of the 32 banks. The logic in ``imd_target`` itself (bank port multiplexers, scrub
+each of the 32 lanes a word from any of the 32 banks. Synthesized as one
+unit (``make pnr-synth-target_lrsp``), the local responses map to 87,522
+cells, 13,834 in ``imd_target_lrsp_slots`` and 18,422 in each lane group.
+The logic in ``imd_target`` itself (bank port multiplexers, scrub
 queue and error report, 10,788 cells in ``make pnr-synth-target``)
 belongs to no part and is not laid out.
 

@@ -10,6 +10,7 @@ module imd_slot_ring #(
     // Allocation in order
     output logic                         ready_o,
     output logic [IndexW-1:0]            alloc_slot_o,
+    output logic [ Slots-1:0]            alloc_at_o,
     input  logic                         alloc_i,
     input  logic [ Words-1:0]            alloc_wait_i,
     // Retirement of the slot's request
@@ -45,6 +46,11 @@ module imd_slot_ring #(
   logic                         report;
   logic                         drain_valid;
 
+  // Decode slot writes from a one-hot copy of the allocation pointer, so the binary pointer
+  // drives little more than its port
+  logic [ Slots-1:0]            alloc_onehot;
+  logic [ Slots-1:0]            alloc_at;
+
   // Next state
   logic [ Slots-1:0]            busy_next;
   logic [ Slots-1:0]            retired_next;
@@ -61,6 +67,7 @@ module imd_slot_ring #(
 
   assign ready_o = room;
   assign alloc_slot_o = alloc_ptr;
+  assign alloc_at_o = alloc_at;
   assign empty_o = (count == '0);
   assign busy_o = busy;
   assign waiting_o = waiting;
@@ -72,6 +79,12 @@ module imd_slot_ring #(
   assign drain_next_o = drain_next;
 
   // Allocate, fill and drain in order
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      alloc_at[slot] = alloc_i && alloc_onehot[slot];
+    end
+  end
+
   always_comb begin
     busy_next     = busy;
     retired_next  = retired;
@@ -90,12 +103,16 @@ module imd_slot_ring #(
       reported_next[report_ptr] = 1'b1;
       report_next               = advance(report_ptr);
     end
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (alloc_at[slot]) begin
+        busy_next[slot]     = 1'b1;
+        retired_next[slot]  = 1'b0;
+        reported_next[slot] = 1'b0;
+        waiting_next[slot]  = alloc_wait_i;
+      end
+    end
     if (alloc_i) begin
-      busy_next[alloc_ptr]     = 1'b1;
-      retired_next[alloc_ptr]  = 1'b0;
-      reported_next[alloc_ptr] = 1'b0;
-      waiting_next[alloc_ptr]  = alloc_wait_i;
-      alloc_next               = advance(alloc_ptr);
+      alloc_next = advance(alloc_ptr);
     end
     if (retire_i) begin
       retired_next[retire_slot_i] = 1'b1;
@@ -108,31 +125,35 @@ module imd_slot_ring #(
   // this cycle's drain.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy        <= '0;
-      retired     <= '0;
-      reported    <= '0;
-      waiting     <= '0;
-      alloc_ptr   <= '0;
-      drain_ptr   <= '0;
-      report_ptr  <= '0;
-      count       <= '0;
-      room        <= 1'b1;
-      report      <= 1'b0;
-      drain_valid <= 1'b0;
+      busy         <= '0;
+      retired      <= '0;
+      reported     <= '0;
+      waiting      <= '0;
+      alloc_ptr    <= '0;
+      alloc_onehot <= Slots'(1);
+      drain_ptr    <= '0;
+      report_ptr   <= '0;
+      count        <= '0;
+      room         <= 1'b1;
+      report       <= 1'b0;
+      drain_valid  <= 1'b0;
     end else begin
-      busy        <= busy_next;
-      retired     <= retired_next;
-      reported    <= reported_next;
-      waiting     <= waiting_next;
-      alloc_ptr   <= alloc_next;
-      drain_ptr   <= drain_next;
-      report_ptr  <= report_next;
-      count       <= count_next;
-      room        <= (count_next != CountW'(Slots));
-      report      <= busy_next[report_next] && !reported_next[report_next]
-                     && retired_next[report_next] && waiting_next[report_next] == '0;
-      drain_valid <= busy_next[drain_next] && retired_next[drain_next]
-                     && waiting_next[drain_next] == '0;
+      busy         <= busy_next;
+      retired      <= retired_next;
+      reported     <= reported_next;
+      waiting      <= waiting_next;
+      alloc_ptr    <= alloc_next;
+      if (alloc_i) begin
+        alloc_onehot <= {alloc_onehot[Slots-2:0], alloc_onehot[Slots-1]};
+      end
+      drain_ptr    <= drain_next;
+      report_ptr   <= report_next;
+      count        <= count_next;
+      room         <= (count_next != CountW'(Slots));
+      report       <= busy_next[report_next] && !reported_next[report_next]
+                      && retired_next[report_next] && waiting_next[report_next] == '0;
+      drain_valid  <= busy_next[drain_next] && retired_next[drain_next]
+                      && waiting_next[drain_next] == '0;
     end
   end
 
@@ -151,6 +172,8 @@ module imd_slot_ring #(
   assert property (@(posedge clk) disable iff (!rst_n) alloc_i |-> ready_o);
   alloc_free_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_i |-> !busy[alloc_ptr]);
+  onehot_matches_pointer_a :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_onehot == Slots'(1) << alloc_ptr);
   room_matches_count_a :
   assert property (@(posedge clk) disable iff (!rst_n) room == (count != CountW'(Slots)));
   report_matches_state_a :

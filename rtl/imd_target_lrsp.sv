@@ -94,7 +94,6 @@ module imd_target_lrsp
         .clk(clk),
         .rst_n(rst_n),
         .alloc_i(alloc_i),
-        .alloc_slot_i(alloc_slot_o),
         .read_lanes_i(read_lanes_i[group*GroupLanes+:GroupLanes]),
         .lane_banks_i(lane_banks_i[group*GroupLanes+:GroupLanes]),
         .read_slot_i(read_slot_i),
@@ -114,9 +113,10 @@ module imd_target_lrsp
 
 `ifndef SYNTHESIS
   for (genvar group = 0; group < Groups; group++) begin : g_group_checks
-    drain_in_step_a :
+    pointers_in_step_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     g_group[group].u_lanes.drain_slot == u_slots.drain_ptr);
+                     g_group[group].u_lanes.drain_slot == u_slots.drain_ptr
+                     && g_group[group].u_lanes.alloc_slot == alloc_slot_o);
   end
   response_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)

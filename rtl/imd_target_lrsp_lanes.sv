@@ -15,7 +15,6 @@ module imd_target_lrsp_lanes
     input  logic                             rst_n,
     // Allocation, in the order of the slot ring
     input  logic                             alloc_i,
-    input  logic [     SlotW-1:0]            alloc_slot_i,
     // Lanes read this cycle, registered read data two cycles later
     input  logic [GroupLanes-1:0]            read_lanes_i,
     input  logic [GroupLanes-1:0][BankW-1:0] lane_banks_i,
@@ -29,6 +28,7 @@ module imd_target_lrsp_lanes
 
   logic [     Slots-1:0][GroupLanes-1:0][31:0] data;
   logic [     Slots-1:0][GroupLanes-1:0][31:0] data_next;
+  logic [     SlotW-1:0]                       alloc_slot;
   logic [     SlotW-1:0]                       drain_slot;
   logic [     SlotW-1:0]                       drain_next;
 
@@ -66,14 +66,21 @@ module imd_target_lrsp_lanes
     end
   end
 
-  // Follow the slot ring's drain pointer
-  assign drain_next = (rsp_valid_i && rsp_ready_i) ?
-      ((drain_slot == SlotW'(Slots - 1)) ? '0 : drain_slot + 1'b1) : drain_slot;
+  // Follow the slot ring's allocation and drain pointers
+  function automatic logic [SlotW-1:0] advance(logic [SlotW-1:0] pointer);
+    return (pointer == SlotW'(Slots - 1)) ? '0 : pointer + 1'b1;
+  endfunction
+
+  assign drain_next = (rsp_valid_i && rsp_ready_i) ? advance(drain_slot) : drain_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      alloc_slot <= '0;
       drain_slot <= '0;
     end else begin
+      if (alloc_i) begin
+        alloc_slot <= advance(alloc_slot);
+      end
       drain_slot <= drain_next;
     end
   end
@@ -84,7 +91,7 @@ module imd_target_lrsp_lanes
   always_comb begin
     data_next = data;
     for (int slot = 0; slot < Slots; slot++) begin
-      if (alloc_i && alloc_slot_i == SlotW'(slot)) begin
+      if (alloc_i && alloc_slot == SlotW'(slot)) begin
         data_next[slot] = '0;
       end
       if (capture_valid && capture_slot == SlotW'(slot)) begin
@@ -109,7 +116,7 @@ module imd_target_lrsp_lanes
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_i |-> data_o == data[drain_slot]);
   capture_not_allocated_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   capture_valid && alloc_i |-> capture_slot != alloc_slot_i);
+                   capture_valid && alloc_i |-> capture_slot != alloc_slot);
 `endif
 
 endmodule

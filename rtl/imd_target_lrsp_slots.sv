@@ -55,6 +55,7 @@ module imd_target_lrsp_slots
   logic [Slots-1:0][Lanes-1:0][LaneW-1:0] leader;
   logic [Slots-1:0][Lanes-1:0]            range_next;
   logic [Slots-1:0][Lanes-1:0]            poison_next;
+  logic [Slots-1:0]                       alloc_at;
   logic [SlotW-1:0]                       drain_ptr;
   logic [SlotW-1:0]                       drain_next;
   logic                                   report;
@@ -126,6 +127,7 @@ module imd_target_lrsp_slots
       .rst_n(rst_n),
       .ready_o(ready_o),
       .alloc_slot_o(alloc_slot_o),
+      .alloc_at_o(alloc_at),
       .alloc_i(alloc_i),
       .alloc_wait_i(alloc_wait_i),
       .retire_i(retire_i),
@@ -151,7 +153,7 @@ module imd_target_lrsp_slots
     range_next  = range_err;
     poison_next = poison;
     for (int slot = 0; slot < Slots; slot++) begin
-      if (alloc_i && alloc_slot_o == SlotW'(slot)) begin
+      if (alloc_at[slot]) begin
         write_next[slot]  = alloc_write_i;
         range_next[slot]  = alloc_range_i;
         poison_next[slot] = '0;
@@ -178,7 +180,7 @@ module imd_target_lrsp_slots
   // drain slot and the write flag of the next reported slot, so every output leaves from flops.
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < Slots; slot++) begin
-      if (alloc_i && alloc_slot_o == SlotW'(slot)) begin
+      if (alloc_at[slot]) begin
         leader[slot] <= alloc_leader_i;
       end
     end

@@ -54,6 +54,7 @@ module imd_target_rsp
   rsp_head_t [    Slots-1:0]                      head_next;
   logic      [    Slots-1:0][FlitWords-1:0][31:0] data_next;
   logic      [    Slots-1:0][FlitWords-1:0]       poison_next;
+  logic      [    Slots-1:0]                      alloc_at;
   logic      [    SlotW-1:0]                      drain_ptr;
   logic      [    SlotW-1:0]                      drain_next;
   logic                                           report;
@@ -114,6 +115,7 @@ module imd_target_rsp
       .rst_n(rst_n),
       .ready_o(ready_o),
       .alloc_slot_o(alloc_slot_o),
+      .alloc_at_o(alloc_at),
       .alloc_i(alloc_i),
       .alloc_wait_i({alloc_head_i.hold, alloc_head_i.wait_words}),
       .retire_i(retire_i),
@@ -146,10 +148,12 @@ module imd_target_rsp
     head_next   = head;
     data_next   = data;
     poison_next = poison;
-    if (alloc_i) begin
-      head_next[alloc_slot_o]   = alloc_head_i;
-      data_next[alloc_slot_o]   = '0;
-      poison_next[alloc_slot_o] = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (alloc_at[slot]) begin
+        head_next[slot]   = alloc_head_i;
+        data_next[slot]   = '0;
+        poison_next[slot] = '0;
+      end
     end
     if (capture_valid) begin
       for (int word = 0; word < FlitWords; word++) begin

@@ -32,6 +32,7 @@ module imd_slot_ring_formal #(
 
     logic                         ready;
     logic [IndexW-1:0]            alloc_slot;
+    logic [ Slots-1:0]            alloc_at;
     logic [ Slots-1:0]            busy;
     logic [ Slots-1:0][Words-1:0] waiting;
     logic                         report;
@@ -50,6 +51,7 @@ module imd_slot_ring_formal #(
         .rst_n        (rst_n),
         .ready_o      (ready),
         .alloc_slot_o (alloc_slot),
+        .alloc_at_o   (alloc_at),
         .alloc_i      (alloc_i[index]),
         .alloc_wait_i (alloc_wait_i[index]),
         .retire_i     (retire_i[index]),
