@@ -1067,7 +1067,8 @@ response modules, on which ``make pnr-synth-target`` has not been run, so
 their flops have not been compared with the whole target. Every output
 of these parts comes from a flop or one gate after it, and none has a
 path from an input. In the default build, ``make synth-UNIT`` gives the
-same slack for ``target_lrsp_lanes`` (+277.0 ps) and ``target_merge``
+same slack for ``target_lrsp_slots`` (+197.1 ps), ``target_lrsp_lanes``
+(+277.0 ps), ``target_rsp_ordered`` (+239.1 ps) and ``target_merge``
 (+204.2 ps). ``imd_target_lrsp`` as one unit (``make synth-target_lrsp``)
 has +186.3 ps, from the slot ring's drain flag, which there also drives
 the four lane groups, to ``rsp_valid_o``.
