@@ -648,8 +648,8 @@ which passed and left data.
      - Branches
      - Cover points
    * - Top-level tests
-     - 3,680 of 3,692 (99.7%)
-     - 1,231 of 1,249 (98.6%)
+     - 3,769 of 3,781 (99.7%)
+     - 1,262 of 1,281 (98.5%)
      - 95 of 95
    * - Target
      - 90%
