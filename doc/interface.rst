@@ -1485,8 +1485,8 @@ cycle it enters the next one.
        output register after the buffer read
      - 5
    * - Target, ingress to response flit out (offer, grant and bank
-       stages)
-     - 7
+       stages, and the register of the decoded read data)
+     - 8
    * - Response router, with the output register after the buffer read
      - 5
    * - Response flit in to last lane on the warp response port
@@ -1494,7 +1494,7 @@ cycle it enters the next one.
    * - Three more flits, one per cycle
      - 3
    * - Total, against the target of 30
-     - 27
+     - 28
 
 These are budgets. The measured latency is given with the test results
 of ``make test-top`` (``latency``).

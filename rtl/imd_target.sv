@@ -87,10 +87,11 @@ module imd_target
 
   // Initialization sweep
   logic                                                                init_done;
+  logic                                                                init_ending;
 
   // Ingress queues
   logic         [         ReqChannels-1:0]                             channel_valid;
-  logic         [         ReqChannels-1:0]                             channel_pop;
+  logic         [         ReqChannels-1:0]                             channel_ready;
   req_flit_t    [         ReqChannels-1:0]                             channel_flit;
   logic                                                                ingress_empty;
 
@@ -101,22 +102,24 @@ module imd_target
   logic                                                                local_free;
   logic                                                                own_queue_valid;
   logic                                                                own_peek;
+  logic                                                                own_take;
   logic                                                                warp_load;
   logic                                                                wait_load;
 
   // Flit heads: ordered, bulk, own
   logic         [          RspSources-1:0]                             flit_queue_valid;
-  logic         [          RspSources-1:0]                             flit_peek;
   req_flit_t    [          RspSources-1:0]                             flit_queue_flit;
-  logic         [          RspSources-1:0]                             flit_pop;
+  logic         [          RspSources-1:0]                             flit_ready;
   logic         [          RspSources-1:0]                             flit_slot_ready;
   logic         [          RspSources-1:0][      SlotW-1:0]            flit_slot_index;
+  logic         [          RspSources-1:0]                             flit_slot_free;
   logic         [          RspSources-1:0]                             flit_slot_alloc;
   rsp_head_t    [          RspSources-1:0]                             flit_slot_head;
   banks_t       [          RspSources-1:0]                             flit_banks;
   banks_t       [          RspSources-1:0]                             flit_pair_banks;
   logic         [          RspSources-1:0]                             flit_write;
   logic         [          RspSources-1:0][       RowW-1:0]            flit_row;
+  logic         [          RspSources-1:0][  FlitWords-1:0][CodeW-1:0] flit_word_code;
   logic         [          RspSources-1:0][      Banks-1:0][CodeW-1:0] flit_code;
   banks_t       [          RspSources-1:0]                             flit_grant;
   logic         [          RspSources-1:0]                             flit_op_valid;
@@ -128,8 +131,6 @@ module imd_target
   logic         [          RspSources-1:0][     GroupW-1:0]            flit_group;
   logic         [          RspSources-1:0][      SlotW-1:0]            flit_read_slot;
   logic         [          RspSources-1:0][        SmW-1:0]            flit_source;
-  logic         [          RspSources-1:0]                             flit_retire;
-  logic         [          RspSources-1:0][      SlotW-1:0]            flit_slot;
   logic         [          RspSources-1:0]                             flit_written;
   logic         [          RspSources-1:0][      SlotW-1:0]            flit_written_slot;
   bulk_retire_t [          RspSources-1:0]                             flit_bulk;
@@ -228,7 +229,6 @@ module imd_target
   logic         [               Banks-1:0][           31:0]            bank_clean;
   logic         [      $clog2(2*Banks+1)-1:0]                          read_errors;
   logic         [      $clog2(2*Banks+1)-1:0]                          read_corrected;
-  logic         [               Banks-1:0]                             bank_corrected;
 
   // Errors
   err_event_t                                                          read_uncorrectable_event;
@@ -246,6 +246,7 @@ module imd_target
       .clk             (clk),
       .rst_n           (rst_n),
       .init_done_i     (init_done),
+      .init_ending_i   (init_ending),
       .net_valid_i     (net_valid_i),
       .net_channel_i   (net_channel_i),
       .net_flit_i      (net_flit_i),
@@ -261,35 +262,35 @@ module imd_target
       .wait_i          (wait_i),
       .channel_valid_o (channel_valid),
       .channel_flit_o  (channel_flit),
-      .channel_pop_i   (channel_pop),
+      .channel_ready_i (channel_ready),
       .local_valid_o   (local_valid),
       .local_head_o    (local_head),
       .local_pop_i     (local_pop),
       .empty_o         (ingress_empty)
   );
 
-  // One local entry is served at a time, in order
-  assign local_free = (!flit_busy[OwnQueue] || flit_retire[OwnQueue]) && (!warp_busy || warp_retire)
-                      && (!wait_busy || wait_retire);
+  // One local entry is served at a time, in order. Own-rank flits follow each other into their
+  // head, which holds one behind the flit it serves, and a warp or a wait starts once the own-rank
+  // head is no longer busy.
+  assign local_free = (!warp_busy || warp_retire) && (!wait_busy || wait_retire);
   assign own_peek = init_done && local_valid && local_head.kind == LocalFlit;
   assign own_queue_valid = own_peek && local_free;
+  assign own_take = own_queue_valid && flit_ready[OwnQueue];
   assign warp_load = init_done && local_valid && local_head.kind == LocalWarp && local_free
-                     && lrsp_ready;
-  assign wait_load = init_done && local_valid && local_head.kind == LocalWait && local_free;
-  assign local_pop = flit_pop[OwnQueue] || warp_load || wait_load;
+                     && !flit_busy[OwnQueue] && lrsp_ready;
+  assign wait_load = init_done && local_valid && local_head.kind == LocalWait && local_free
+                     && !flit_busy[OwnQueue];
+  assign local_pop = own_take || warp_load || wait_load;
 
   // Flit heads
   assign flit_queue_valid[OrderedQueue] = init_done && channel_valid[ChannelOrdered];
   assign flit_queue_valid[BulkQueue] = init_done && channel_valid[ChannelBulk];
   assign flit_queue_valid[OwnQueue] = own_queue_valid;
-  assign flit_peek[OrderedQueue] = flit_queue_valid[OrderedQueue];
-  assign flit_peek[BulkQueue] = flit_queue_valid[BulkQueue];
-  assign flit_peek[OwnQueue] = own_peek;
   assign flit_queue_flit[OrderedQueue] = channel_flit[ChannelOrdered];
   assign flit_queue_flit[BulkQueue] = channel_flit[ChannelBulk];
   assign flit_queue_flit[OwnQueue] = req_flit_t'(local_head.payload[$bits(req_flit_t)-1:0]);
-  assign channel_pop[ChannelOrdered] = flit_pop[OrderedQueue];
-  assign channel_pop[ChannelBulk] = flit_pop[BulkQueue];
+  assign channel_ready[ChannelOrdered] = init_done && flit_ready[OrderedQueue];
+  assign channel_ready[ChannelBulk] = init_done && flit_ready[BulkQueue];
 
   for (genvar source = 0; source < RspSources; source++) begin : g_flit
     (* keep_hierarchy *)
@@ -304,18 +305,16 @@ module imd_target
         .live_i(node_cfg_i.live),
         .cluster_i(node_cfg_i.cluster),
         .queue_valid_i(flit_queue_valid[source]),
-        .peek_valid_i(flit_peek[source]),
         .queue_flit_i(flit_queue_flit[source]),
-        .queue_pop_o(flit_pop[source]),
-        .slot_ready_i(flit_slot_ready[source]),
-        .slot_index_i(flit_slot_index[source]),
+        .queue_ready_o(flit_ready[source]),
+        .slot_free_i(flit_slot_free[source]),
         .slot_alloc_o(flit_slot_alloc[source]),
         .slot_head_o(flit_slot_head[source]),
         .plain_banks_o(flit_banks[source]),
         .pair_banks_o(flit_pair_banks[source]),
         .plain_write_o(flit_write[source]),
         .row_o(flit_row[source]),
-        .write_code_o(flit_code[source]),
+        .write_code_o(flit_word_code[source]),
         .plain_grant_i(flit_grant[source]),
         .op_valid_o(flit_op_valid[source]),
         .op_o(flit_op[source]),
@@ -332,8 +331,6 @@ module imd_target
         .group_o(flit_group[source]),
         .read_slot_o(flit_read_slot[source]),
         .source_o(flit_source[source]),
-        .retire_o(flit_retire[source]),
-        .slot_o(flit_slot[source]),
         .written_o(flit_written[source]),
         .written_slot_o(flit_written_slot[source]),
         .bulk_o(flit_bulk[source]),
@@ -343,6 +340,11 @@ module imd_target
     );
 
     assign flit_op_done[source] = done_valid && int'(done.source) == source;
+
+    // Spread each word's code over the banks of its position in the flit
+    for (genvar bank = 0; bank < Banks; bank++) begin : g_code
+      assign flit_code[source][bank] = flit_word_code[source][bank%FlitWords];
+    end
   end
 
   // Response slots for ordered and own-rank flits
@@ -356,6 +358,7 @@ module imd_target
           .rst_n(rst_n),
           .node_id_i(node_id_i),
           .ready_o(flit_slot_ready[source]),
+          .free_o(flit_slot_free[source]),
           .reserve_i(flit_slot_alloc[source]),
           .retire_i(flit_written[source]),
           .retire_info_i(flit_bulk[source]),
@@ -379,10 +382,11 @@ module imd_target
           .node_id_i(node_id_i),
           .ready_o(flit_slot_ready[source]),
           .alloc_slot_o(flit_slot_index[source]),
+          .free_o(flit_slot_free[source]),
           .alloc_i(flit_slot_alloc[source]),
           .alloc_head_i(flit_slot_head[source]),
-          .retire_i(flit_retire[source]),
-          .retire_slot_i(flit_slot[source]),
+          .retire_i(flit_written[source]),
+          .retire_slot_i(flit_written_slot[source]),
           .read_valid_i(flit_read_valid[source]),
           .read_words_i(flit_read_words[source]),
           .read_group_i(flit_group[source]),
@@ -614,6 +618,7 @@ module imd_target
       .ecc_inject_i(ecc_inject_i),
       .ecc_inject_taken_o(ecc_inject_taken_o),
       .init_done_o(init_done),
+      .init_ending_o(init_ending),
       .op_grant_i(op_granted),
       .op_i(op_granted_op),
       .op_read_banks_i(op_read_banks),
@@ -664,7 +669,6 @@ module imd_target
       .wb_pair_i(wb_pair),
       .wb_words_i(wb_words),
       .wb_code_i(wb_code),
-      .wb_banks_o(wb_banks),
       .rdata_o(bank_rdata),
       .data_o(bank_clean),
       .poison_o(bank_uncorrectable),
@@ -672,12 +676,15 @@ module imd_target
       .corrected_o(read_corrected_event),
       .scrub_word_o(scrub_push_word),
       .read_errors_o(read_errors),
-      .read_corrected_o(read_corrected),
-      .bank_corrected_o(bank_corrected)
+      .read_corrected_o(read_corrected)
   );
 
   // Macro inputs as the banks see them
   always_comb begin
+    wb_banks = '0;
+    for (int word = 0; word < 2; word++) begin
+      wb_banks[{wb_pair[BankW-2:0], 1'(word)}] = wb_valid && wb_words[word];
+    end
     for (int bank = 0; bank < Banks; bank++) begin
       bank_req[bank]   = port_req[bank] || wb_banks[bank];
       bank_write[bank] = wb_banks[bank] || port_write[bank];
@@ -706,12 +713,12 @@ module imd_target
   logic unused_queue_outputs;
   assign unused_queue_outputs = ^{flit_slot_head[BulkQueue], flit_read_valid[BulkQueue],
                                   flit_read_words[BulkQueue], flit_group[BulkQueue],
-                                  flit_slot[BulkQueue], flit_written_slot, flit_bulk[OrderedQueue],
+                                  flit_written_slot[BulkQueue], flit_bulk[OrderedQueue],
                                   flit_bulk[OwnQueue], flit_source[BulkQueue],
                                   flit_source[OwnQueue], flit_pending_ops[OrderedQueue],
                                   flit_pending_ops[OwnQueue], node_cfg_i.rank, node_cfg_i.size,
                                   node_cfg_i.warps, node_cfg_i.rank_map, flit_read_slot[BulkQueue],
-                                  flit_written[OrderedQueue], flit_written[OwnQueue], bank_corrected};
+                                  flit_slot_index[BulkQueue]};
 
   assign idle_o = init_done && ingress_empty
                   && flit_busy == '0 && !warp_busy && source_empty == '1 && lrsp_empty
@@ -721,7 +728,7 @@ module imd_target
   no_port_before_sweep_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !init_done |-> !own_ready_o && !lmem_req_ready_o && !wait_ready_o
-                                  && channel_pop == '0);
+                                  && channel_ready == '0);
   one_local_entry_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    $onehot0({flit_busy[OwnQueue], warp_busy, wait_busy}));
@@ -746,9 +753,17 @@ module imd_target
                      wb_banks[bank] && init_done |-> bank_write[bank]
                                                      && bank_row[bank] == RowW'(wb_pair >> (BankW - 1)));
   end
-  response_slot_reserved_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   flit_pop[OrderedQueue] |-> flit_slot_ready[OrderedQueue]);
+  for (genvar source = 0; source < RspSources; source++) begin : g_pool_checks
+    reservation_has_room_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     flit_slot_alloc[source] |-> flit_slot_ready[source]);
+    if (source != BulkQueue) begin : g_index
+      reservation_in_ring_order_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       flit_slot_alloc[source] |-> g_flit[source].u_head.head_slot
+                                                   == flit_slot_index[source]);
+    end
+  end
 `endif
 
 endmodule

@@ -9,13 +9,16 @@ module imd_target_bulk
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic         [        SmW-1:0] node_id_i,
-    // Space for the acknowledgment of a copy's last flit, reserved when it is loaded
+    // Space for the acknowledgment of a copy's last flit, reserved one cycle after it is loaded,
+    // and a pulse for every acknowledgment that leaves
     output logic                           ready_o,
+    output logic                           free_o,
     input  logic                           reserve_i,
     // Bulk flits leaving the bulk head, in arrival order
     input  logic                           retire_i,
     input  bulk_retire_t                   retire_info_i,
-    // Bulk-head operations still to write back after the retiring flit, and their write-backs
+    // Bulk-head operations not yet written back when the flit retired, the write-back of this
+    // cycle among them, and their write-backs
     input  logic         [PendingOpsW-1:0] retire_ops_i,
     input  logic                           op_done_i,
     // Acknowledgments out
@@ -100,6 +103,15 @@ module imd_target_bulk
 
   assign pop = rsp_valid_o && rsp_ready_i;
 
+  // Return the entry to the bulk head's count one cycle after it leaves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_o <= 1'b0;
+    end else begin
+      free_o <= pop;
+    end
+  end
+
   // Count down the write-backs each acknowledgment still waits for
   always_comb begin
     held_next  = ack_held;
@@ -115,7 +127,7 @@ module imd_target_bulk
     if (push) begin
       held_next[push_index]  = 1'b1;
       entry_next[push_index] = push_entry;
-      wait_next[push_index]  = retire_ops_i;
+      wait_next[push_index]  = retire_ops_i - PendingOpsW'(op_done_i);
       push_next              = next_index(push_index);
     end
     if (pop) begin
@@ -160,6 +172,8 @@ module imd_target_bulk
 `ifndef SYNTHESIS
   reserve_with_space_a :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_i |-> ready_o);
+  retire_ops_cover_write_back_a :
+  assert property (@(posedge clk) disable iff (!rst_n) push && op_done_i |-> retire_ops_i != '0);
   push_reserved_a :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !ack_held[push_index]);
   valid_matches_state_a :

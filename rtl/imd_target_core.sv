@@ -14,50 +14,51 @@ module imd_target_core
     localparam int unsigned ErrorsW = $clog2(2 * Banks + 1),
     localparam int unsigned Heads = 3
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic        [        SmW-1:0]               node_id_i,
-    input  ecc_inject_t                                 ecc_inject_i,
-    output logic                                        ecc_inject_taken_o,
-    output logic                                        init_done_o,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic        [        SmW-1:0]                       node_id_i,
+    input  ecc_inject_t                                         ecc_inject_i,
+    output logic                                                ecc_inject_taken_o,
+    output logic                                                init_done_o,
+    output logic                                                init_ending_o,
     // Grants of this cycle
-    input  logic                                        op_grant_i,
-    input  aop_t                                        op_i,
-    input  logic        [      Banks-1:0]               op_read_banks_i,
-    input  logic        [      Heads-1:0][   Banks-1:0] plain_grant_i,
+    input  logic                                                op_grant_i,
+    input  aop_t                                                op_i,
+    input  logic        [      Banks-1:0]                       op_read_banks_i,
+    input  logic        [      Heads-1:0][Banks-1:0]            plain_grant_i,
     // What the plain requesters offer: ordered, bulk, local
-    input  logic        [      Heads-1:0]               plain_write_i,
-    input  logic        [      Heads-1:0][   Banks-1:0][RowW-1:0] plain_rows_i,
-    input  logic        [      Heads-1:0][   Banks-1:0][CodeW-1:0] plain_code_i,
-    input  logic        [        SmW-1:0]               ordered_sm_i,
+    input  logic        [      Heads-1:0]                       plain_write_i,
+    input  logic        [      Heads-1:0][Banks-1:0][ RowW-1:0] plain_rows_i,
+    input  logic        [      Heads-1:0][Banks-1:0][CodeW-1:0] plain_code_i,
+    input  logic        [        SmW-1:0]                       ordered_sm_i,
     // Bank port registers, driving the macros in the next cycle
-    output logic        [      Banks-1:0]               port_req_o,
-    output logic        [      Banks-1:0]               port_write_o,
-    output logic        [      Banks-1:0][    RowW-1:0] port_row_o,
-    output logic        [      Banks-1:0][   CodeW-1:0] port_code_o,
-    output logic        [      Banks-1:0]               port_plain_read_o,
-    output logic        [      Banks-1:0][     SmW-1:0] port_sm_o,
+    output logic        [      Banks-1:0]                       port_req_o,
+    output logic        [      Banks-1:0]                       port_write_o,
+    output logic        [      Banks-1:0][ RowW-1:0]            port_row_o,
+    output logic        [      Banks-1:0][CodeW-1:0]            port_code_o,
+    output logic        [      Banks-1:0]                       port_plain_read_o,
+    output logic        [      Banks-1:0][  SmW-1:0]            port_sm_o,
     // Operation reading its banks
-    output logic                                        enter_o,
-    output aop_t                                        enter_op_o,
-    output astage_t                                     enter_stage_o,
+    output logic                                                enter_o,
+    output aop_t                                                enter_op_o,
+    output astage_t                                             enter_stage_o,
     // Scrub queue
-    input  logic                                        scrub_push_i,
-    input  logic        [WordOffsetW-1:0]               scrub_word_i,
-    output logic                                        scrub_valid_o,
-    output aop_t                                        scrub_op_o,
-    input  logic                                        scrub_grant_i,
+    input  logic                                                scrub_push_i,
+    input  logic        [WordOffsetW-1:0]                       scrub_word_i,
+    output logic                                                scrub_valid_o,
+    output aop_t                                                scrub_op_o,
+    input  logic                                                scrub_grant_i,
     // Error events of the cycle
-    input  err_event_t                                  read_uncorrectable_i,
-    input  err_event_t                                  read_corrected_i,
-    input  logic        [    ErrorsW-1:0]               read_errors_i,
-    input  logic        [    ErrorsW-1:0]               read_corrected_count_i,
-    input  err_event_t                                  atomic_event_i,
-    input  logic        [          1:0]                 atomic_corrected_i,
-    input  err_event_t  [          Heads-1:0]           flit_reject_i,
-    input  err_event_t                                  warp_reject_i,
-    output err_report_t                                 err_o,
-    output logic                                        idle_o
+    input  err_event_t                                          read_uncorrectable_i,
+    input  err_event_t                                          read_corrected_i,
+    input  logic        [    ErrorsW-1:0]                       read_errors_i,
+    input  logic        [    ErrorsW-1:0]                       read_corrected_count_i,
+    input  err_event_t                                          atomic_event_i,
+    input  logic        [            1:0]                       atomic_corrected_i,
+    input  err_event_t  [      Heads-1:0]                       flit_reject_i,
+    input  err_event_t                                          warp_reject_i,
+    output err_report_t                                         err_o,
+    output logic                                                idle_o
 );
 
   localparam int unsigned Ordered = 0;
@@ -69,31 +70,39 @@ module imd_target_core
   typedef logic [Banks-1:0] banks_t;
 
   // Sweep
-  logic                                init_done;
-  logic        [RowAddrW-1:0]          sweep_row;
-  logic        [   CodeW-1:0]          zero_code;
+  logic                                     init_done;
+  logic                                     init_done_next;
+  logic                                     init_done_copy;
+  logic                                     idle;
+  logic        [   RowAddrW-1:0]            sweep_row;
+  logic        [      CodeW-1:0]            zero_code;
 
   // Port loading
-  banks_t                              load_req;
-  banks_t                              load_write;
-  logic        [   Banks-1:0][RowW-1:0] load_row;
-  logic        [   Banks-1:0][CodeW-1:0] load_code;
-  banks_t                              load_plain_read;
-  logic        [   Banks-1:0][ SmW-1:0] load_sm;
-  banks_t                              inject_bank;
-  logic                                inject;
-  logic                                inject_taken;
+  banks_t                                   load_req;
+  banks_t                                   load_write;
+  logic        [      Banks-1:0][ RowW-1:0] load_row;
+  logic        [      Banks-1:0][CodeW-1:0] load_code;
+  banks_t                                   load_plain_read;
+  logic        [      Banks-1:0][  SmW-1:0] load_sm;
+  banks_t                                   inject_bank;
+  logic                                     inject;
+  logic                                     inject_taken;
 
   // Scrubs
-  logic        [     SmW-1:0]          scrub_sm;
-  logic                                scrub_ready;
-  logic        [WordOffsetW-1:0]       scrub_word;
-  logic        [$clog2(ScrubDepth+1)-1:0] scrub_count;
+  logic        [        SmW-1:0]            scrub_sm;
+  logic                                     scrub_push;
+  logic                                     scrub_free;
+  logic                                     scrub_waiting;
+  logic                                     scrub_valid_next;
+  logic                                     scrub_waiting_next;
+  logic        [WordOffsetW-1:0]            scrub_next;
+  logic        [WordOffsetW-1:0]            scrub_word;
+  logic                                     enter_fp;
 
   // Errors
-  err_event_t                          chosen_event;
-  int unsigned                         event_count;
-  int unsigned                         corrected_count;
+  err_event_t                               chosen_event;
+  int unsigned                              event_count;
+  int unsigned                              corrected_count;
 
   // Sweep every row of every bank to zero with good check bits
   if (Cfg.ecc) begin : g_zero_ecc
@@ -107,20 +116,32 @@ module imd_target_core
     assign zero_code = '0;
   end
 
+  assign init_done_next = init_done || sweep_row == RowAddrW'(Rows - 1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_done <= 1'b0;
       sweep_row <= '0;
-    end else if (!init_done) begin
-      if (sweep_row == RowAddrW'(Rows - 1)) begin
-        init_done <= 1'b1;
-      end else begin
-        sweep_row <= sweep_row + 1'b1;
-      end
+    end else if (!init_done && sweep_row != RowAddrW'(Rows - 1)) begin
+      sweep_row <= sweep_row + 1'b1;
+    end else begin
+      init_done <= init_done_next;
     end
   end
 
-  assign init_done_o = init_done;
+  // Drive the output from a copy of the flag, because the flag itself fans out to every bank,
+  // and mark the last cycle of the sweep for the ports that must open with the flag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_copy <= 1'b0;
+      init_ending_o  <= 1'b0;
+    end else begin
+      init_done_copy <= init_done_next;
+      init_ending_o  <= !init_done && sweep_row == RowAddrW'(Rows - 2);
+    end
+  end
+
+  assign init_done_o = init_done_copy;
 
   // Select what each bank does next cycle: sweep, operation read, then plain grants
   always_comb begin
@@ -214,32 +235,43 @@ module imd_target_core
   always_ff @(posedge clk) begin
     if (op_grant_i) begin
       enter_op_o <= op_i;
+      enter_fp   <= (op_i.kind == AopAmo) && amo_is_fp(op_i.amo);
     end
   end
 
   always_comb begin
     enter_stage_o       = '0;
     enter_stage_o.valid = enter_o;
-    enter_stage_o.fp    = (enter_op_o.kind == AopAmo) && amo_is_fp(enter_op_o.amo);
+    enter_stage_o.fp    = enter_fp;
     enter_stage_o.pair  = enter_op_o.pair;
     enter_stage_o.words = enter_op_o.words;
   end
 
-  // Scrub queue; a full queue drops the scrub, and the word is corrected again on its next read
-  imd_fifo #(
-      .entry_t(logic [WordOffsetW-1:0]),
-      .Depth  (ScrubDepth)
-  ) u_scrubs (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid_i(scrub_push_i && scrub_ready),
-      .push_ready_o(scrub_ready),
-      .push_data_i(scrub_word_i),
-      .pop_valid_o(scrub_valid_o),
-      .pop_ready_i(scrub_grant_i),
-      .pop_data_o(scrub_word),
-      .count_o(scrub_count)
-  );
+  // Scrub offer register and one waiting scrub behind it. A scrub that finds both full is
+  // dropped, and the word is corrected again on its next read.
+  assign scrub_push = scrub_push_i && !scrub_waiting;
+  assign scrub_free = !scrub_valid_o || scrub_grant_i;
+  assign scrub_valid_next = scrub_free ? (scrub_waiting || scrub_push) : 1'b1;
+  assign scrub_waiting_next = !scrub_free && (scrub_waiting || scrub_push);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_valid_o <= 1'b0;
+      scrub_waiting <= 1'b0;
+    end else begin
+      scrub_valid_o <= scrub_valid_next;
+      scrub_waiting <= scrub_waiting_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_free) begin
+      scrub_word <= scrub_waiting ? scrub_next : scrub_word_i;
+    end
+    if (scrub_push) begin
+      scrub_next <= scrub_word_i;
+    end
+  end
 
   // Register the node id for the scrub offer, so no input reaches an output
   always_ff @(posedge clk or negedge rst_n) begin
@@ -296,18 +328,27 @@ module imd_target_core
     if (!rst_n) begin
       err_o <= '0;
     end else begin
-      err_o          <= '0;
-      err_o.valid    <= chosen_event.valid;
-      err_o.kind     <= chosen_event.kind;
-      err_o.source   <= chosen_event.source;
-      err_o.offset   <= chosen_event.offset;
-      err_o.extra    <= chosen_event.valid ? ErrExtraW'(event_count - 1) : '0;
+      err_o <= '0;
+      err_o.valid <= chosen_event.valid;
+      err_o.kind <= chosen_event.kind;
+      err_o.source <= chosen_event.source;
+      err_o.offset <= chosen_event.offset;
+      err_o.extra <= chosen_event.valid ? ErrExtraW'(event_count - 1) : '0;
       err_o.extra_ce <= chosen_event.valid ?
           ErrExtraW'(corrected_count - int'(chosen_event.kind == ErrCorrected)) : '0;
     end
   end
 
-  assign idle_o = init_done && port_req_o == '0 && !enter_o && scrub_count == '0;
+  // Register idle from the next state of the flags it covers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle <= 1'b0;
+    end else begin
+      idle <= init_done_next && load_req == '0 && !op_grant_i && !scrub_valid_next;
+    end
+  end
+
+  assign idle_o = idle;
 
   // A second faulty word is counted before the event is chosen
   logic unused_second;
@@ -331,6 +372,16 @@ module imd_target_core
                     & plain_grant_i[Local]) | (plain_grant_i[Bulk] & plain_grant_i[Local])
                     | ((plain_grant_i[Ordered] | plain_grant_i[Bulk] | plain_grant_i[Local])
                        & op_read_banks_i)) == '0);
+  idle_matches_state_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   idle_o == (init_done && port_req_o == '0 && !enter_o && !scrub_valid_o));
+  scrub_waits_behind_offer_a :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_waiting |-> scrub_valid_o);
+  init_done_copy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done_o == init_done);
+  init_ending_before_done_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   init_ending_o == (!init_done && init_done_next));
   inject_one_bank_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(inject_bank));
   for (genvar bank = 0; bank < Banks; bank++) begin : g_checks

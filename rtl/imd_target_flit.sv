@@ -20,22 +20,21 @@ module imd_target_flit
     input  logic                                      rst_n,
     input  logic                                      live_i,
     input  logic         [ ClusterIdW-1:0]            cluster_i,
-    // Queue
+    // Queue; a flit moves in when valid and ready are both high
     input  logic                                      queue_valid_i,
-    input  logic                                      peek_valid_i,
     input  req_flit_t                                 queue_flit_i,
-    output logic                                      queue_pop_o,
-    // Response slot, or acknowledgment space on the bulk channel
-    input  logic                                      slot_ready_i,
-    input  logic         [      SlotW-1:0]            slot_index_i,
+    output logic                                      queue_ready_o,
+    // Response slot, or acknowledgment space on the bulk channel, reserved from this head's own
+    // count and passed on one cycle later
+    input  logic                                      slot_free_i,
     output logic                                      slot_alloc_o,
     output rsp_head_t                                 slot_head_o,
-    // Plain bank access
+    // Plain bank access, with the write code of each word of the flit
     output logic         [      Banks-1:0]            plain_banks_o,
     output logic         [      Banks-1:0]            pair_banks_o,
     output logic                                      plain_write_o,
     output logic         [       RowW-1:0]            row_o,
-    output logic         [      Banks-1:0][CodeW-1:0] write_code_o,
+    output logic         [  FlitWords-1:0][CodeW-1:0] write_code_o,
     input  logic         [      Banks-1:0]            plain_grant_i,
     // Atomic-pipeline operation
     output logic                                      op_valid_o,
@@ -50,14 +49,12 @@ module imd_target_flit
     input  astage_t                                   correct_stage_i,
     input  astage_t                                   execute_stage_i,
     input  astage_t                                   round_stage_i,
-    // Reads in the cycle the banks are read, and retirement
+    // Reads in the cycle the banks are read, and retirement once the last words are in the banks
     output logic                                      read_valid_o,
     output logic         [  FlitWords-1:0]            read_words_o,
     output logic         [     GroupW-1:0]            group_o,
     output logic         [      SlotW-1:0]            read_slot_o,
     output logic         [        SmW-1:0]            source_o,
-    output logic                                      retire_o,
-    output logic         [      SlotW-1:0]            slot_o,
     output logic                                      written_o,
     output logic         [      SlotW-1:0]            written_slot_o,
     output bulk_retire_t                              bulk_o,
@@ -74,6 +71,8 @@ module imd_target_flit
   localparam int unsigned RunFlits = 4;
   localparam int unsigned UpdateAgeW = 2;
   localparam int unsigned UpdatePatience = 2;
+  localparam int unsigned PoolSlots = (Source == SrcBulk) ? AckDepth : RspSlots;
+  localparam int unsigned PoolW = $clog2(PoolSlots + 1);
 
   // Head register
   logic                                  head_valid;
@@ -89,6 +88,16 @@ module imd_target_flit
   logic                                  head_barrier;
   logic                                  head_count;
   logic      [FlitBytesW-1:0]            head_bytes;
+
+  // Flit that moved in while the head was busy
+  logic                                  next_valid;
+  req_flit_t                             next_flit;
+  logic                                  take;
+
+  // Response slot pool of this head
+  logic      [     PoolW-1:0]            pool_free;
+  logic      [     SlotW-1:0]            pool_slot;
+  logic                                  pool_room;
 
   // Byte counts combined over a run of flits for one barrier
   logic      [ RunBytesW-1:0]            run_bytes;
@@ -128,11 +137,12 @@ module imd_target_flit
   logic                                  update_urgent_n;
   logic                                  update_offer_n;
   logic      [ FlitWords-1:0]            offer_plain_n;
-  logic      [ FlitWords-1:0]            offer_plain;
   logic      [  FlitPosW-1:0]            op_position_n;
   logic                                  barrier_offer_n;
 
-  // Decode of the queue head
+  // Decode of the flit that moves up next
+  logic                                  cand_valid;
+  req_flit_t                             cand_flit;
   logic                                  live_ok;
   logic                                  range_ok;
   logic                                  fp_refused;
@@ -154,6 +164,14 @@ module imd_target_flit
   logic      [FlitBytesW-1:0]            load_bytes;
   logic                                  needs_slot;
   logic                                  load;
+  rsp_head_t                             slot_head;
+  logic                                  retire;
+  logic                                  busy_n;
+  logic                                  demand_n;
+  logic      [     Banks-1:0]            offer_banks_n;
+  logic      [     Banks-1:0]            pair_banks_n;
+  logic      [ FlitWords-1:0]            head_pair_n;
+  logic                                  op_valid_n;
 
   // Per-cycle state
   logic      [ FlitWords-1:0]            granted_words;
@@ -178,15 +196,18 @@ module imd_target_flit
   aop_t                                  word_op;
   aop_t                                  barrier_op;
 
+  // The waiting flit moves up ahead of the queue
+  assign take = queue_valid_i && !next_valid;
+  assign cand_valid = next_valid || take;
+  assign cand_flit = next_valid ? next_flit : queue_flit_i;
+
   // Check the flit
-  assign live_ok = live_i && queue_flit_i.cluster == cluster_i;
-  assign range_ok = int'(queue_flit_i.sector) < Sectors
-                    && (!queue_flit_i.txbar_en || int'(queue_flit_i.txbar) < Barriers);
-  assign load_atomic = queue_flit_i.op == ReqAtomic;
-  assign fp_refused = load_atomic && amo_is_fp(
-      queue_flit_i.amo
-  ) && (!Cfg.fpamo || queue_flit_i.wide);
-  assign op_refused = queue_flit_i.op == ReqTxbarWait;
+  assign live_ok = live_i && cand_flit.cluster == cluster_i;
+  assign range_ok = int'(cand_flit.sector) < Sectors
+                    && (!cand_flit.txbar_en || int'(cand_flit.txbar) < Barriers);
+  assign load_atomic = cand_flit.op == ReqAtomic;
+  assign fp_refused = load_atomic && amo_is_fp(cand_flit.amo) && (!Cfg.fpamo || cand_flit.wide);
+  assign op_refused = cand_flit.op == ReqTxbarWait;
 
   always_comb begin
     load_status = StOk;
@@ -200,22 +221,22 @@ module imd_target_flit
   end
 
   assign access = live_ok && range_ok && !fp_refused && !op_refused;
-  assign load_read = queue_flit_i.op == ReqLoad;
-  assign load_write = queue_flit_i.op inside {ReqStore, ReqBulk};
-  assign load_cas = load_atomic && queue_flit_i.amo == AmoCas;
-  assign load_half = |queue_flit_i.byte_en[FlitBytes-1:FlitBytes/2];
+  assign load_read = cand_flit.op == ReqLoad;
+  assign load_write = cand_flit.op inside {ReqStore, ReqBulk};
+  assign load_cas = load_atomic && cand_flit.amo == AmoCas;
+  assign load_half = |cand_flit.byte_en[FlitBytes-1:FlitBytes/2];
 
   // Barrier updates: stores and bulk data count their bytes, expect and arrive count an arrival
-  assign load_count = load_write && queue_flit_i.txbar_en;
+  assign load_count = load_write && cand_flit.txbar_en;
   assign load_barrier = access && (load_count
-                                   || queue_flit_i.op inside {ReqTxbarExpect, ReqTxbarArrive});
-  assign load_bytes = FlitBytesW'($countones(queue_flit_i.byte_en));
+                                   || cand_flit.op inside {ReqTxbarExpect, ReqTxbarArrive});
+  assign load_bytes = FlitBytesW'($countones(cand_flit.byte_en));
 
   // Sort the words into plain accesses and pipeline operations
   always_comb begin
     for (int word = 0; word < FlitWords; word++) begin
-      word_used[word] = |queue_flit_i.byte_en[4*word+:4];
-      word_full[word] = &queue_flit_i.byte_en[4*word+:4];
+      word_used[word] = |cand_flit.byte_en[4*word+:4];
+      word_full[word] = &cand_flit.byte_en[4*word+:4];
     end
     load_plain = '0;
     load_pair  = '0;
@@ -230,7 +251,7 @@ module imd_target_flit
         for (int word = 0; word < FlitWords; word++) begin
           if (load_cas && (word / 4 != int'(load_half))) begin
             load_ops[word] = 1'b0;
-          end else if (queue_flit_i.wide) begin
+          end else if (cand_flit.wide) begin
             load_ops[word] = (word % 2 == 0) && (word_used[word] || word_used[word+1]);
           end else begin
             load_ops[word] = word_used[word];
@@ -260,9 +281,9 @@ module imd_target_flit
 
   // Let the next flit for the same barrier carry this flit's bytes, up to the end of a packet.
   // Once the update is offered it is not taken back, so its count cannot change under a grant.
-  assign next_joins = peek_valid_i && (!needs_slot || slot_ready_i) && load_status == StOk
-                      && load_barrier && load_count && queue_flit_i.op == head_flit.op
-                      && queue_flit_i.txbar == head_flit.txbar;
+  assign next_joins = cand_valid && (!needs_slot || pool_room) && load_status == StOk
+                      && load_barrier && load_count && cand_flit.op == head_flit.op
+                      && cand_flit.txbar == head_flit.txbar;
   assign join_run = head_barrier && head_count && next_joins && run_flits != 2'(RunFlits - 1)
                     && head_flit.sector[1:0] != 2'b11 && !head_flit.copy_last
                     && !barrier_offered;
@@ -278,44 +299,90 @@ module imd_target_flit
   assign plain_next = head_plain & ~granted_words;
   assign ops_next = head_ops & ~(word_op_granted ? op_onehot : '0);
   assign inflight_next = inflight + InflightW'(op_grant_i) - InflightW'(op_done_i);
-  assign retire_o = head_valid && plain_next == '0 && ops_next == '0
-                    && (!head_barrier || barrier_granted || join_run || update_move);
+  assign retire = head_valid && plain_next == '0 && ops_next == '0
+                  && (!head_barrier || barrier_granted || join_run || update_move);
 
-  // Reserve the response, or the bulk acknowledgment of a copy's last flit
-  assign needs_slot = (Source != SrcBulk) || queue_flit_i.copy_last;
-  assign load = queue_valid_i && (!head_valid || retire_o) && (!needs_slot || slot_ready_i);
-  assign queue_pop_o = load;
-  assign slot_alloc_o = load && needs_slot;
+  // Reserve the response, or the bulk acknowledgment of a copy's last flit, from this head's own
+  // pool. The count drops in the cycle of the reservation and rises one cycle after a slot of the
+  // pool is released, so no other head can take the same slot.
+  assign needs_slot = (Source != SrcBulk) || cand_flit.copy_last;
+  assign pool_room = pool_free != '0;
+  assign load = cand_valid && (!head_valid || retire) && (!needs_slot || pool_room);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_free <= PoolW'(PoolSlots);
+      pool_slot <= '0;
+    end else begin
+      pool_free <= pool_free - PoolW'(load && needs_slot) + PoolW'(slot_free_i);
+      if (load && needs_slot) begin
+        pool_slot <= (pool_slot == SlotW'(PoolSlots - 1)) ? '0 : pool_slot + 1'b1;
+      end
+    end
+  end
 
   always_comb begin
-    slot_head_o = '0;
-    slot_head_o.dest = queue_flit_i.source;
-    slot_head_o.kind       = (Source == SrcBulk) ? RspBulkAck
-                           : (load_read || load_atomic || queue_flit_i.op == ReqTxbarWait)
-                             ? RspData : RspAck;
-    slot_head_o.status = load_status;
-    slot_head_o.tag = queue_flit_i.tag;
-    slot_head_o.epoch = queue_flit_i.epoch;
-    slot_head_o.copy = queue_flit_i.copy;
-    slot_head_o.byte_en = load_read ? queue_flit_i.byte_en : '0;
-    slot_head_o.wait_words = (load_read ? load_plain : '0) | load_ops;
-    slot_head_o.hold = load_barrier;
+    slot_head = '0;
+    slot_head.dest = cand_flit.source;
+    slot_head.kind       = (Source == SrcBulk) ? RspBulkAck
+                         : (load_read || load_atomic || cand_flit.op == ReqTxbarWait)
+                           ? RspData : RspAck;
+    slot_head.status = load_status;
+    slot_head.tag = cand_flit.tag;
+    slot_head.epoch = cand_flit.epoch;
+    slot_head.copy = cand_flit.copy;
+    slot_head.byte_en = load_read ? cand_flit.byte_en : '0;
+    slot_head.wait_words = (load_read ? load_plain : '0) | load_ops;
+    slot_head.hold = load_barrier;
+  end
+
+  // Pass the reservation on from flops. The slot is allocated one cycle after the flit moves
+  // up, which is before its first word can be granted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_alloc_o <= 1'b0;
+    end else begin
+      slot_alloc_o <= load && needs_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_head_o <= slot_head;
+  end
+
+  // Hold a flit that moves in while the head is busy, and take the next one only once it has
+  // moved up. The ready output has a flop of its own, the inverse of the waiting flag, so that
+  // the flag's load does not slow the output.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid    <= 1'b0;
+      queue_ready_o <= 1'b1;
+    end else begin
+      next_valid    <= cand_valid && !load;
+      queue_ready_o <= !(cand_valid && !load);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      next_flit <= queue_flit_i;
+    end
   end
 
   // Next state of the head
   always_comb begin
-    head_valid_n   = load || (head_valid && !retire_o);
+    head_valid_n   = load || (head_valid && !retire);
     head_plain_n   = load ? load_plain : plain_next;
     head_ops_n     = load ? load_ops : ops_next;
-    head_barrier_n = load ? load_barrier : head_barrier && !retire_o && !barrier_granted;
-    head_flit_n    = load ? queue_flit_i : head_flit;
+    head_barrier_n = load ? load_barrier : head_barrier && !retire && !barrier_granted;
+    head_flit_n    = load ? cand_flit : head_flit;
     head_write_n   = load ? load_write : head_write;
-    head_slot_n    = load ? slot_index_i : head_slot;
+    head_slot_n    = load ? pool_slot : head_slot;
     head_count_n   = load ? load_count : head_count;
     head_bytes_n   = load ? load_bytes : head_bytes;
     run_bytes_n    = run_bytes;
     run_flits_n    = run_flits;
-    if (retire_o && join_run) begin
+    if (retire && join_run) begin
       run_bytes_n = run_bytes + RunBytesW'(head_bytes);
       run_flits_n = run_flits + 1'b1;
     end else if (run_close) begin
@@ -380,12 +447,12 @@ module imd_target_flit
     if (Cfg.ecc) begin : g_ecc
       logic [EccWordW-1:0] code;
       imd_secded_enc u_encode (
-          .data_i(queue_flit_i.data[32*word+:32]),
+          .data_i(cand_flit.data[32*word+:32]),
           .code_o(code)
       );
       assign load_code[word] = CodeW'(code);
     end else begin : g_plain
-      assign load_code[word] = CodeW'(queue_flit_i.data[32*word+:32]);
+      assign load_code[word] = CodeW'(cand_flit.data[32*word+:32]);
     end
   end
 
@@ -408,7 +475,7 @@ module imd_target_flit
       logic [PairW-1:0] pair;
       logic [PairW-1:0] load_pair_index;
       pair = PairW'({head_flit.sector, 2'(word / 2)});
-      load_pair_index = PairW'({queue_flit_i.sector, 2'(word / 2)});
+      load_pair_index = PairW'({cand_flit.sector, 2'(word / 2)});
       held_words[word] = 1'b0;
       load_held[word] = 1'b0;
       for (int index = 0; index < Holders; index++) begin
@@ -422,30 +489,37 @@ module imd_target_flit
     end
   end
 
-  // Offer next cycle's plain words
+  // Offer next cycle's plain words, registered per bank
+  assign head_pair_n = load ? load_pair : head_pair;
+
   always_comb begin
     offer_plain_n = head_plain_n & ~(load ? load_held : held_words) & ~update_held_n;
     wanted_n      = '0;
+    offer_banks_n = '0;
+    pair_banks_n  = '0;
     for (int bank = 0; bank < Banks; bank++) begin
       if (bank / FlitWords == int'(head_flit_n.sector[GroupW-1:0])) begin
-        wanted_n[bank] = head_valid_n && head_plain_n[bank%FlitWords];
+        wanted_n[bank]      = head_valid_n && head_plain_n[bank%FlitWords];
+        offer_banks_n[bank] = offer_plain_n[bank%FlitWords];
+        pair_banks_n[bank]  = head_pair_n[bank%FlitWords];
       end
     end
   end
 
-  always_comb begin
-    plain_banks_o = '0;
-    pair_banks_o  = '0;
-    write_code_o  = '0;
-    for (int bank = 0; bank < Banks; bank++) begin
-      if (bank / FlitWords == int'(group)) begin
-        plain_banks_o[bank] = offer_plain[bank%FlitWords];
-        pair_banks_o[bank]  = head_pair[bank%FlitWords];
-        write_code_o[bank]  = word_code[bank%FlitWords];
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plain_banks_o <= '0;
+    end else begin
+      plain_banks_o <= offer_banks_n;
     end
   end
 
+  always_ff @(posedge clk) begin
+    pair_banks_o <= pair_banks_n;
+  end
+
+  // A bank's code is used only when the bank is granted, which is only in this flit's group
+  assign write_code_o  = word_code;
   assign plain_write_o = head_write;
 
   // Pick the next operation word: the lowest of the loaded flit, or the lowest left after a grant
@@ -549,14 +623,14 @@ module imd_target_flit
   end
 
   // Offer the waiting update first, so the head's operations follow it in order
+  assign op_valid_n = update_valid_n ? update_offer_n
+                                     : head_valid_n && (head_ops_n != '0 || barrier_offer_n);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      offer_plain <= '0;
-      op_valid_o  <= 1'b0;
+      op_valid_o <= 1'b0;
     end else begin
-      offer_plain <= offer_plain_n;
-      op_valid_o  <= update_valid_n ? update_offer_n
-                                    : head_valid_n && (head_ops_n != '0 || barrier_offer_n);
+      op_valid_o <= op_valid_n;
     end
   end
 
@@ -570,9 +644,15 @@ module imd_target_flit
     end
   end
 
-  // Operations still to write back once this cycle is over, the waiting update included
-  assign pending_ops_o = inflight_next + PendingOpsW'(update_move || (update_valid
-                                                                       && !update_granted));
+  // Operations granted and not yet written back, the waiting update included. A write-back in
+  // the cycle this is read is taken off by the reader.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_ops_o <= '0;
+    end else begin
+      pending_ops_o <= inflight_next + PendingOpsW'(update_valid_n);
+    end
+  end
 
   // Header fields used only when the flit is loaded
   logic unused_head_fields;
@@ -595,19 +675,30 @@ module imd_target_flit
   end
 
   assign group_o = read_group_q;
-  assign slot_o = head_slot;
   assign read_slot_o = read_slot_q;
   assign source_o = head_flit.source;
-  assign busy_o = head_valid || update_valid;
-  assign demand_o = (head_valid && (head_plain != '0 || head_ops != '0))
-                    || (update_valid && op_valid_o);
+
+  // Register busy and demand from the next state
+  assign busy_n = head_valid_n || update_valid_n || (cand_valid && !load);
+  assign demand_n = (head_valid_n && (head_plain_n != '0 || head_ops_n != '0))
+                    || (update_valid_n && op_valid_n);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_o   <= 1'b0;
+      demand_o <= 1'b0;
+    end else begin
+      busy_o   <= busy_n;
+      demand_o <= demand_n;
+    end
+  end
 
   // Report the retirement once the last words are in the banks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_o <= 1'b0;
     end else begin
-      written_o <= retire_o;
+      written_o <= retire;
     end
   end
 
@@ -621,13 +712,17 @@ module imd_target_flit
     bulk_o.status  <= head_status;
   end
 
-  // Report refused flits once, as they leave
-  always_comb begin
-    reject_o        = '0;
-    reject_o.source = head_flit.source;
-    reject_o.offset = OffsetW'({head_flit.sector, 5'b0});
-    reject_o.kind   = (head_status == StExited) ? ErrExited : ErrRange;
-    reject_o.valid  = retire_o && (head_status inside {StExited, StRange});
+  // Report refused flits once, in the cycle after they leave
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reject_o <= '0;
+    end else begin
+      reject_o        <= '0;
+      reject_o.source <= head_flit.source;
+      reject_o.offset <= OffsetW'({head_flit.sector, 5'b0});
+      reject_o.kind   <= (head_status == StExited) ? ErrExited : ErrRange;
+      reject_o.valid  <= retire && (head_status inside {StExited, StRange});
+    end
   end
 
 `ifndef SYNTHESIS
@@ -675,6 +770,12 @@ module imd_target_flit
                    update_valid |-> (granted_words & update_held) == '0);
   pending_ops_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) int'(inflight_next) + 1 < 2 ** PendingOpsW);
+  ready_matches_waiting_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_ready_o == !next_valid);
+  pool_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   int'(pool_free) <= PoolSlots
+                   && !(slot_free_i && int'(pool_free) == PoolSlots));
   bulk_channel_op_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    queue_valid_i |-> (Source == SrcBulk) == (queue_flit_i.op == ReqBulk));

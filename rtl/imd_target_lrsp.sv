@@ -24,7 +24,7 @@ module imd_target_lrsp
     // Head retirement
     input  logic                             retire_i,
     input  logic      [SlotW-1:0]            retire_slot_i,
-    // Lanes read this cycle, data one cycle later
+    // Lanes read this cycle, decoded data two cycles later
     input  logic      [Lanes-1:0]            read_lanes_i,
     input  logic      [Lanes-1:0][BankW-1:0] lane_banks_i,
     input  logic      [SlotW-1:0]            read_slot_i,
@@ -46,12 +46,11 @@ module imd_target_lrsp
   localparam int unsigned GroupLanes = 8;
   localparam int unsigned Groups = Lanes / GroupLanes;
 
-  logic [Banks-1:0][31:0] read_data;
   logic [Lanes-1:0]       range_err;
   logic [Lanes-1:0]       poison;
   logic [Lanes-1:0][31:0] data;
 
-  // Slot ring, lane status and the register of the decoded bank data
+  // Slot ring and lane status
   imd_target_lrsp_slots #(
       .Cfg(Cfg),
       .adone_t(adone_t),
@@ -71,9 +70,7 @@ module imd_target_lrsp
       .read_lanes_i(read_lanes_i),
       .lane_banks_i(lane_banks_i),
       .read_slot_i(read_slot_i),
-      .bank_data_i(bank_data_i),
       .bank_poison_i(bank_poison_i),
-      .read_data_o(read_data),
       .done_valid_i(done_valid_i),
       .done_i(done_i),
       .rsp_valid_o(rsp_valid_o),
@@ -97,7 +94,7 @@ module imd_target_lrsp
         .read_lanes_i(read_lanes_i[group*GroupLanes+:GroupLanes]),
         .lane_banks_i(lane_banks_i[group*GroupLanes+:GroupLanes]),
         .read_slot_i(read_slot_i),
-        .read_data_i(read_data),
+        .read_data_i(bank_data_i),
         .rsp_valid_i(rsp_valid_o),
         .rsp_ready_i(rsp_ready_i),
         .data_o(data[group*GroupLanes+:GroupLanes])

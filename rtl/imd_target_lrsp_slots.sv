@@ -24,14 +24,11 @@ module imd_target_lrsp_slots
     // Head retirement
     input  logic                          retire_i,
     input  logic   [SlotW-1:0]            retire_slot_i,
-    // Lanes read this cycle, decoded data one cycle later
+    // Lanes read this cycle, decoded poison two cycles later
     input  logic   [Lanes-1:0]            read_lanes_i,
     input  logic   [Lanes-1:0][BankW-1:0] lane_banks_i,
     input  logic   [SlotW-1:0]            read_slot_i,
-    input  logic   [Banks-1:0][     31:0] bank_data_i,
     input  logic   [Banks-1:0]            bank_poison_i,
-    // Registered read data for the lane groups
-    output logic   [Banks-1:0][     31:0] read_data_o,
     // Merge completions
     input  logic                          done_valid_i,
     input  adone_t                        done_i,
@@ -74,13 +71,12 @@ module imd_target_lrsp_slots
   logic [Lanes-1:0]                       capture_lanes;
   logic [Lanes-1:0][BankW-1:0]            capture_banks;
   logic [SlotW-1:0]                       capture_slot;
-  logic [Banks-1:0]                       read_poison;
   logic                                   done_here;
 
   assign done_here = done_valid_i && done_i.source == SrcLocal && done_i.kind == AopMerge;
   assign pop = rsp_valid_o && rsp_ready_i;
 
-  // Delay the lanes by two cycles and register the decoded data in between
+  // Delay the lanes by two cycles, to the cycle of the decoded data
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_valid   <= 1'b0;
@@ -101,8 +97,6 @@ module imd_target_lrsp_slots
       capture_lanes <= issue_lanes;
       capture_banks <= issue_banks;
       capture_slot  <= issue_slot;
-      read_data_o   <= bank_data_i;
-      read_poison   <= bank_poison_i;
     end
   end
 
@@ -161,7 +155,7 @@ module imd_target_lrsp_slots
       if (capture_valid && capture_slot == SlotW'(slot)) begin
         for (int lane = 0; lane < Lanes; lane++) begin
           if (capture_lanes[lane]) begin
-            poison_next[slot][lane] = read_poison[capture_banks[lane]];
+            poison_next[slot][lane] = bank_poison_i[capture_banks[lane]];
           end
         end
       end

@@ -10,8 +10,6 @@ package imd_target_pkg;
   localparam int unsigned SlotW = 3;
   localparam int unsigned RspSlots = 6;
   localparam int unsigned LocalSlots = 8;
-  localparam int unsigned LocalDepth = 2;
-  localparam int unsigned ScrubDepth = 2;
   localparam int unsigned AckDepth = 4;
   localparam int unsigned PendingOpsW = 3;
 

@@ -16,15 +16,16 @@ module imd_target_rsp
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic      [      SmW-1:0]       node_id_i,
-    // Allocation when a flit is loaded
+    // Allocation one cycle after a flit is loaded, and a pulse for every slot released
     output logic                            ready_o,
     output logic      [    SlotW-1:0]       alloc_slot_o,
+    output logic                            free_o,
     input  logic                            alloc_i,
     input  rsp_head_t                       alloc_head_i,
     // Head retirement
     input  logic                            retire_i,
     input  logic      [    SlotW-1:0]       retire_slot_i,
-    // Plain reads issued this cycle, data one cycle later
+    // Plain reads issued this cycle, decoded data two cycles later
     input  logic                            read_valid_i,
     input  logic      [FlitWords-1:0]       read_words_i,
     input  logic      [   GroupW-1:0]       read_group_i,
@@ -62,7 +63,11 @@ module imd_target_rsp
   logic      [    SlotW-1:0]                      report_next;
   logic                                           pop;
 
-  // Read return registered for one cycle
+  // Reads in the cycle of the macro, then in the cycle of the decoded data
+  logic                                           issue_valid;
+  logic      [FlitWords-1:0]                      issue_words;
+  logic      [   GroupW-1:0]                      issue_group;
+  logic      [    SlotW-1:0]                      issue_slot;
   logic                                           capture_valid;
   logic      [FlitWords-1:0]                      capture_words;
   logic      [   GroupW-1:0]                      capture_group;
@@ -75,19 +80,35 @@ module imd_target_rsp
   assign barrier_here = done_valid_i && done_i.source == Source && done_i.kind == AopTxbar;
   assign pop = rsp_valid_o && rsp_ready_i;
 
+  // Return the slot to the flit head's count one cycle after it drains
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      free_o <= 1'b0;
+    end else begin
+      free_o <= pop;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid   <= 1'b0;
       capture_valid <= 1'b0;
     end else begin
-      capture_valid <= read_valid_i;
+      issue_valid   <= read_valid_i;
+      capture_valid <= issue_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (read_valid_i) begin
-      capture_words <= read_words_i;
-      capture_group <= read_group_i;
-      capture_slot  <= read_slot_i;
+      issue_words <= read_words_i;
+      issue_group <= read_group_i;
+      issue_slot  <= read_slot_i;
+    end
+    if (issue_valid) begin
+      capture_words <= issue_words;
+      capture_group <= issue_group;
+      capture_slot  <= issue_slot;
     end
   end
 

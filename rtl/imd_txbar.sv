@@ -44,6 +44,11 @@ module imd_txbar
   logic    [  SmW-1:0]            head_sm;
   status_e                        head_status;
   logic                           head_granted;
+  logic                           head_valid_next;
+  logic                           head_granted_next;
+  status_e                        head_status_next;
+  logic                           op_valid;
+  logic                           retire;
   status_e                        load_status;
 
   // Waiter table, one entry per warp
@@ -56,12 +61,14 @@ module imd_txbar
   logic    [Warps-1:0]            finish;
   status_e [Warps-1:0]            finish_status;
   logic    [Warps-1:0]            started;
+  logic    [Warps-1:0]            ready_next;
 
   // Flip or poison seen at write-back, matched against the table one cycle later
   logic                           event_valid;
   logic    [PairW-1:0]            event_pair;
   logic                           event_poison;
   logic                           barrier_done;
+  logic                           event_valid_next;
 
   // Completion beat
   logic                           beat_valid;
@@ -71,6 +78,8 @@ module imd_txbar
   logic                           beat_load;
   logic    [WarpW-1:0]            first_ready;
   logic    [Warps-1:0]            beat_pick;
+  logic                           beat_valid_next;
+  logic                           idle;
 
   // Check the offset like an 8-byte lane
   always_comb begin
@@ -82,13 +91,22 @@ module imd_txbar
     end
   end
 
+  assign head_valid_next   = load_i || (head_valid && !retire_o);
+
+  assign head_granted_next = !load_i && head_valid && !retire_o && (head_granted || op_grant_i);
+  assign head_status_next  = load_i ? load_status : head_status;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid   <= 1'b0;
       head_granted <= 1'b0;
+      op_valid     <= 1'b0;
+      retire       <= 1'b0;
     end else begin
-      head_valid   <= load_i || (head_valid && !retire_o);
-      head_granted <= !load_i && head_valid && !retire_o && (head_granted || op_grant_i);
+      head_valid   <= head_valid_next;
+      head_granted <= head_granted_next;
+      op_valid     <= head_valid_next && head_status_next == StOk && !head_granted_next;
+      retire       <= head_valid_next && (head_status_next != StOk || head_granted_next);
     end
   end
 
@@ -104,8 +122,8 @@ module imd_txbar
 
   // Read the barrier, or finish a refused wait at once. The wait retires in the cycle after its
   // grant, so that no input reaches retire_o in the same cycle.
-  assign op_valid_o = head_valid && head_status == StOk && !head_granted;
-  assign retire_o = head_valid && (head_status != StOk || head_granted);
+  assign op_valid_o = op_valid;
+  assign retire_o = retire;
   assign busy_o = head_valid;
 
   always_comb begin
@@ -152,13 +170,15 @@ module imd_txbar
     end
   end
 
+  assign event_valid_next = barrier_done && (done_i.flip && done_i.kind == AopTxbar || done_i.poison);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_valid  <= 1'b0;
       event_pair   <= '0;
       event_poison <= 1'b0;
     end else begin
-      event_valid  <= barrier_done && (done_i.flip && done_i.kind == AopTxbar || done_i.poison);
+      event_valid  <= event_valid_next;
       event_pair   <= done_i.pair;
       event_poison <= done_i.poison;
     end
@@ -170,7 +190,7 @@ module imd_txbar
       ready  <= '0;
     end else begin
       parked <= (parked & ~wake) | park;
-      ready  <= (ready & ~(beat_load ? beat_pick : '0)) | finish;
+      ready  <= ready_next;
     end
   end
 
@@ -208,14 +228,24 @@ module imd_txbar
   end
 
   assign beat_load = (ready != '0) && (!beat_valid || done_ready_i);
+  assign beat_valid_next = beat_load || (beat_valid && !done_ready_i);
+  assign ready_next = (ready & ~(beat_load ? beat_pick : '0)) | finish;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid <= 1'b0;
-    end else if (beat_load) begin
-      beat_valid <= 1'b1;
-    end else if (done_ready_i) begin
-      beat_valid <= 1'b0;
+    end else begin
+      beat_valid <= beat_valid_next;
+    end
+  end
+
+  // Register idle from the next state, because the OR of the 64 ready flags alone used up the
+  // output budget
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle <= 1'b1;
+    end else begin
+      idle <= !head_valid_next && !event_valid_next && ready_next == '0 && !beat_valid_next;
     end
   end
 
@@ -240,7 +270,7 @@ module imd_txbar
   assign done_valid_o = beat_valid;
   assign wait_busy_o = parked;
   assign wait_start_o = started;
-  assign idle_o = !head_valid && !event_valid && ready == '0 && !beat_valid;
+  assign idle_o = idle;
 
   // The wait reads only the phase of the old value
   logic unused_done_fields;
@@ -264,6 +294,15 @@ module imd_txbar
                    done_valid_o && !done_ready_i |=> done_valid_o && $stable(
       done_o
   ));
+  retire_matches_state_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire_o == (head_valid && (head_status != StOk || head_granted)));
+  offer_matches_state_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   op_valid_o == (head_valid && head_status == StOk && !head_granted));
+  idle_matches_state_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   idle_o == (!head_valid && !event_valid && ready == '0 && !beat_valid));
   beat_not_empty_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    done_valid_o |-> done_o.warp_mask[done_o.warp]);
