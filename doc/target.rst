@@ -87,31 +87,46 @@ Queues
 
 Remote flits arrive on two channels. Each channel has its own queue of
 ``TargetQueueDepth`` (8) entries, and the router holds one credit per
-entry. A credit pulse on ``net_credit_o`` returns one credit in the cycle
-after an entry leaves its queue for the queue head.
+entry. The oldest entry of a queue sits in a register in front of the
+other seven, so the flit head reads it from flops, and a flit that
+arrives at an empty queue goes straight into that register. A flit leaves
+its queue when the queue's valid and the head's ready are both high, and a
+credit pulse on ``net_credit_o`` returns one credit in the next cycle.
 
 The local queue holds, in acceptance order, local-port warps, barrier
-waits and own-rank flits. When several offer a request in the same cycle,
-the local port is taken first, then the wait, then the own-rank flit. The
-request agent queues every own-rank flit older than a wait before it
-offers the wait, so an own-rank flit offered beside a wait is younger. The
-local queue serves one entry at a time: an own-rank flit goes to its flit
-head, a warp to the warp head and a wait to the barrier engine, and the
-next entry starts only when the current one has retired.
+waits and own-rank flits. It has four entries, one of them a register at
+its head. The local port, the wait port and the own-rank port are ready
+together, from a register, while the queue holds at most one entry, so
+each of them can be accepted in the same cycle. Requests accepted in one
+cycle are queued in this order: the local port, then the wait, then the
+own-rank flit. The request agent queues every own-rank flit older than a
+wait before it offers the wait, so an own-rank flit offered beside a wait
+is younger. The local queue serves one entry at a time: an own-rank flit
+goes to its flit head, a warp to the warp head and a wait to the barrier
+engine, and a warp or a wait starts only when the entry before it has
+retired. Own-rank flits follow each other as they do on the channels.
 
 Each queue is served in order from its head. A head retires in the cycle
 in which its last word is granted, and the next entry moves up in the
 same cycle. An entry is offered from the cycle after it moves up, so a
 head that is granted at once takes one cycle, each flit queue serves one
 flit per cycle and back-to-back local warps of one wave take one cycle
-each. A flit head reserves its response slot as it moves up, so the
-bank pipeline never waits for the response network. A bulk flit that is
-the last of its copy reserves space for the copy's acknowledgment in the
-same way. The response modules learn of a retirement one cycle later,
-when its last words are in the banks.
+each. A flit head's ready comes from its own register. It holds one flit
+beside the one it serves, which moves up ahead of the queue, and it is
+ready while that place is empty.
 
-Until the initialization sweep has ended, ``lmem_req_ready_o`` and
-``own_ready_o`` stay low and no ingress entry moves up. Flits may still
+A flit head reserves its response slot as the flit moves up, so the bank
+pipeline never waits for the response network. A bulk flit that is the
+last of its copy reserves space for the copy's acknowledgment in the same
+way. The head counts the free entries of its pool in a register of its
+own (see `Response space`_) and passes the reservation to the response
+module one cycle later, which is before the flit's first word can be
+granted. The response modules learn of a retirement one cycle later as
+well, when its last words are in the banks.
+
+Until the initialization sweep has ended, ``lmem_req_ready_o``,
+``wait_ready_o`` and ``own_ready_o`` stay low and no ingress entry moves
+up. They rise in the cycle in which ``init_done_o`` rises. Flits may still
 arrive against the router's credits and wait in their queues.
 
 Serving a flit
@@ -209,10 +224,9 @@ warp as one ``wrsp_t`` beat on ``done_o``, so all warps of one flip leave
 together. ``wait_busy_o`` shows the parked warps and ``wait_start_o``
 pulses in the cycle after a warp parks. A wait retires from the local
 queue in the cycle after its read is granted. The barrier engine drives
-every output from its own flops, the read it offers included. Its worst
-output path before placement is ``idle_o``, which combines the 64 ready
-flags of the table and arrives at 369 ps, 6 ps inside the output budget
-(``make synth-txbar``).
+every output from its own flops. The valid of the read it offers and
+``idle_o``, which covers the 64 ready flags of the table, are registered
+from the next state, so each equals its function of the present state.
 
 An uncorrectable barrier word is never written. The error is reported
 with ``ErrUncorrected``, every warp parked on the barrier completes with
@@ -317,7 +331,11 @@ A word granted in one cycle is therefore never offered in the next, and
 an operation granted in cycle t enters the atomic pipeline in cycle t+1,
 the cycle its banks are read. The read information of a plain read
 reaches the response modules with the port registers, in the cycle the
-macro is read.
+macro is read. The raw codes of a read go from the macros to the atomic
+pipeline's correct stage in the next cycle, while ``imd_target_banks``
+decodes every read word into a register of its own, so the response
+modules take the decoded words and their poison two cycles after the
+read.
 
 Every bank grants independently every cycle, and a head keeps the words
 it was not granted for a later cycle. These are the requesters of a bank,
@@ -591,7 +609,10 @@ After reset every bank is swept to zero with good check bits, one row per
 cycle in all banks at once. The sweep takes ``bank_rows`` cycles, and
 ``init_done_o`` rises in the cycle after the last row is written.
 
-Every word read is decoded one cycle after its bank read. A single-bit
+Every word read is decoded one cycle after its bank read and registered.
+The errors of plain reads are counted and the lowest faulty bank is
+picked from that register in the next cycle, so a read error reaches the
+error report three cycles after the read. A single-bit
 error is corrected and reported once (``ErrCorrected``, with the
 requesting SM and the word's byte offset). An atomic or merge that
 corrects a word writes the word back anyway. A load that corrects a word
@@ -657,24 +678,27 @@ never take one slot and no head waits on another's pool.
      - ``imd_target_rsp``
    * - Bulk acknowledgments
      - Bulk head, as the last flit of a copy moves up
-     - ``AckDepth`` (2)
+     - ``AckDepth`` (4)
      - ``imd_target_bulk``
    * - Local slots
      - Warp head, as a warp is loaded
-     - ``LocalSlots`` (5)
+     - ``LocalSlots`` (8)
      - ``imd_target_lrsp``
 
-A pool offers room and the index of its next slot from registers. The
-count of used entries is a register that rises at the edge that ends the
-cycle of a reservation, together with the room flag, so a head that
-reserves in every cycle sees the last entry go in the cycle it is taken.
-An entry whose response leaves counts as free from the next cycle, because
+A flit head keeps the count of free entries of its pool and the index of
+its next slot in registers of its own. The count drops at the edge that
+ends the cycle of a reservation, so a head that reserves in every cycle
+sees the last entry go in the cycle it is taken. The head hands the
+reservation, with the response header, to the pool's module from a
+register in the next cycle, and that module allocates its slots in the
+same order. When a response leaves, the module pulses ``free_o`` in the
+next cycle and the head's count rises at the end of that cycle, because
 the response output's ready must not reach a head in the same cycle. A
-slot is therefore held from its reservation to the cycle after its
-response leaves. A local read warp that is granted at once holds its slot
-for five cycles, so five local slots keep one warp per cycle. A remote
-atomic holds its slot for six cycles through the atomic pipeline, and six
-ordered slots keep back-to-back atomics at one per cycle.
+flit's slot is therefore counted as taken from its reservation to two
+cycles after its response leaves. The warp head reserves local slots from
+the room flag and slot index of ``imd_target_lrsp``, which are registers,
+and holds a slot from its reservation to the cycle after its response
+leaves.
 
 The response output grants every source while its queue has room for a
 flit from each of them, and otherwise one source at a time in turn. Its
@@ -700,8 +724,8 @@ Local responses
 The local port answers every warp once, in order, with per-lane data,
 ``poison`` and ``range_err``. A lane past ``SMEM_KIB`` is not accessed and
 is reported once per warp with ``ErrRange``. The read lanes of a wave are
-given in the cycle in which the banks are read. The decoded bank data of
-the next cycle is registered, and in the cycle after that the crossbar
+given in the cycle in which the banks are read. The banks register the
+decoded data of the next cycle, and in the cycle after that the crossbar
 gives each lane the word of its bank and writes it into the lane's slot.
 The response is driven from the output registers of the slots, so a warp
 whose last wave is read in cycle ``T`` can leave in cycle ``T + 3``.
@@ -713,8 +737,8 @@ whose last wave is read in cycle ``T`` can leave in cycle ``T + 3``.
    * - Module
      - Contents
    * - ``imd_target_lrsp_slots``
-     - Slot ring, write flags, lane status and poison, the two-cycle delay
-       of the read lanes and the register of the decoded bank data
+     - Slot ring, write flags, lane status and poison, and the two-cycle
+       delay of the read lanes
    * - ``imd_target_lrsp_lanes``
      - One per group of eight lanes: the crossbar from every bank to its
        lanes, their data in every slot and copies of the allocation and
@@ -1072,52 +1096,105 @@ whole netlist, so its report covers those paths.
 
 The whole target of this design has not been synthesized yet
 (``make synth-target`` takes about an hour). Its parts were synthesized
-alone at the default build with ``make synth-target_arb``,
-``make synth-target_core``, ``make synth-target_flit_ordered``,
-``make synth-target_banks`` and ``make synth-target_warp``, and timed
-with the boundary budgets of ``syn/imd.sdc``. The worst path of each is a
-path from an input to an output or from a flop to an output, so the
-budget of the part decides it.
+alone at the default build with ``make synth-UNIT``, where ``UNIT`` is the
+part's name in ``syn/config.mk``, and timed with the boundary budgets of
+``syn/imd.sdc``. Every part in the table drives its outputs from its own
+flops and has no path from an input to an output, except the warp head and
+the arbiter. Each part needs 190 ps of slack before placement.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 12 14 50
+   :widths: 28 12 14 46
 
-   * - Part
+   * - Part (``make synth-UNIT``)
      - Cells
      - Worst slack (ps)
      - Worst path
-   * - ``imd_target_warp``
+   * - ``target_banks``
+     - 17,878
+     - +157.0
+     - a bank macro's read data to ``rdata_o``
+   * - ``target_core``
+     - 12,052
+     - +251.0
+     - the register of the entering operation to ``enter_stage_o``
+   * - ``target_ingress``
+     - 44,010
+     - +203.2
+     - the accept register to ``own_ready_o``
+   * - ``target_flit_ordered``
+     - 8,334
+     - +243.9
+     - ``queue_flit_i`` through the word sort into the operation offer register
+   * - ``target_flit_bulk``
+     - 8,386
+     - +245.4
+     - the flit's source register to ``source_o``
+   * - ``target_flit_own``
+     - 8,334
+     - +243.9
+     - ``queue_flit_i`` through the word sort into the operation offer register
+   * - ``target_rsp_ordered``
+     - 13,991
+     - +234.4
+     - the slot ring's count to ``empty_o``
+   * - ``target_rsp_own``
+     - 14,339
+     - +234.4
+     - the slot ring's count to ``empty_o``
+   * - ``target_bulk``
+     - 3,016
+     - +237.2
+     - the count of reserved acknowledgments to ``empty_o``
+   * - ``target_merge``
+     - 9,226
+     - +204.2
+     - the grant register to ``source_ready_o``
+   * - ``target_lrsp_slots``
+     - 14,977
+     - +201.4
+     - the slot ring's report flag to ``write_done_o``
+   * - ``target_lrsp_lanes``
+     - 21,955
+     - +277.0
+     - the data output register to ``data_o``
+   * - ``atomic``
+     - 12,661
+     - +214.0
+     - the correct stage's valid to ``correct_stage_o``
+   * - ``txbar``
+     - 9,537
+     - +207.2
+     - the completion beat's status to ``done_o``
+   * - ``target_warp``
      - 131,374
      - -983.6
      - ``req_i`` through the load decode to ``load_wait_o``
-   * - ``imd_target_banks``
-     - 14,979
-     - -1,226.0
-     - a bank macro through the read decode to ``read_errors_o``
-   * - ``imd_target_core``
-     - 12,090
-     - -208.9
-     - ``node_id_i`` to ``scrub_op_o``
-   * - ``imd_target_flit`` (ordered)
-     - 7,118
-     - -1,037.6
-     - ``queue_flit_i`` through the load decision to ``slot_alloc_o``
-   * - ``imd_target_arb``
+   * - ``target_arb``
      - 4,929
      - -1,705.4
      - ``correct_stage_i`` through the operation pick and the grant
        chain to ``plain_grant_o``
 
-The core figure is of the version before the scrub offer took a
-registered node id, and the warp figure is of the head before it picked
-the first lanes of a warp from its decode.
+The warp head and arbiter rows are of earlier versions and were not run
+on the present RTL.
 
-The rows of ``u_lrsp``, ``g_rsp`` and ``u_merge`` were measured before
-the response modules took registered outputs and the local responses
-were split into lane groups, and ``make synth-target`` has not been run
-on the present response modules. Their figures as units of their own are
-in the table of the next section.
+The read data of a bank leaves ``imd_target_banks`` straight from its
+macro, because the atomic pipeline's correct stage takes the raw codes in
+the cycle after the read. The macro's clock-to-output time is 218 ps, so
+this port ends 157 ps inside the output budget and cannot reach 190 ps
+without a register there, which would add a cycle to every atomic. Every
+other output of the banks leaves from a register: the decoded words and
+their poison one cycle after the macro's output, and the error events and
+counts one cycle later.
+
+The grant loop runs from the offer registers through the arbiter into the
+registers of the heads and the core in one cycle, so it is timed as one
+path rather than against the boundary budgets of each part. Within the
+parts, the grant inputs reach the
+core's registers with +772.1 ps (``make synth-target_core``) and the
+ordered flit head's registers with +416.7 ps
+(``make synth-target_flit_ordered``).
 
 The load decode compares each pair of lanes once (496 word compares). The
 leader of each word, the lowest eligible lane of each bank and the lowest
@@ -1252,16 +1329,17 @@ its deficit counters.
 
 The rows of the response parts (``target_rsp_ordered``,
 ``target_rsp_own``, ``target_bulk``, ``target_merge``,
-``target_lrsp_slots`` and ``target_lrsp_lanes``) come from the present
-response modules, on which ``make pnr-synth-target`` has not been run, so
-their flops have not been compared with the whole target. Every output
-of these parts comes from a flop or one gate after it, and none has a
-path from an input. In the default build, ``make synth-UNIT`` gives the
-same slack for ``target_lrsp_slots`` (+197.1 ps), ``target_lrsp_lanes``
-(+277.0 ps), ``target_rsp_ordered`` (+239.1 ps) and ``target_merge``
-(+204.2 ps). ``imd_target_lrsp`` as one unit (``make synth-target_lrsp``)
-has +186.3 ps, from the slot ring's drain flag, which there also drives
-the four lane groups, to ``rsp_valid_o``.
+``target_lrsp_slots`` and ``target_lrsp_lanes``) come from the response
+modules before the bank decode was registered and the flit heads took
+over their pools' counts, and ``make pnr-synth-target`` has not been run
+on them, so their flops have not been compared with the whole target.
+The rows of ``target_banks``, ``target_ingress``, ``target_core``,
+``txbar`` and the flit heads are of the RTL before those parts took
+registered outputs. ``make pnr-synth-UNIT`` has not been run on the
+present RTL, and the default build's figures are in the table of the
+previous section. ``imd_target_lrsp`` as one unit
+(``make synth-target_lrsp``) had +186.3 ps, from the slot ring's drain
+flag, which there also drives the four lane groups, to ``rsp_valid_o``.
 
 The warp head is still past 60,000 cells, so ``make pnr`` fails on it
 (``PNR_TOO_LARGE`` in ``syn/pnr.mk``). It holds 14,608 cells of its own,

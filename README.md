@@ -83,7 +83,7 @@ Figures from `make ci` unless another target is named.
 
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
-| Uncontended 128 B `dsm.ld`, command beat to last lane | 30 cycles at 2, 8 and 16 SMs | 27 cycles at 2, 4, 7, 8 and 16 SMs | `make test-top` (`latency`) |
+| Uncontended 128 B `dsm.ld`, command beat to last lane | 30 cycles at 2, 8 and 16 SMs | 28 cycles at 4 SMs (2, 7, 8 and 16 SMs not run on the present RTL) | `make test-top` (`latency`) |
 | All-to-all 128 B stores, 16 SMs, local traffic on half the bank cycles, worst SM | 75% of 32 B/cycle | 76.5% (mean 79.0%) | `make test-top` (`alltoall`) |
 | Permutation stores, 16 SMs | 90% | 100% | `make test-top` (`permutation`) |
 | `cbar`, 16 SMs arriving together, last arrive to release beat | 20 cycles | 18 (1 warp per block), 13 (16 warps) | `make test-top` (`cbar_latency`) |
@@ -99,19 +99,21 @@ Figures from `make ci` unless another target is named.
 | Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) of an earlier RTL | `make gate-test`, `make gate-test-units` |
 | Cluster barrier alone, last arrival to release, 16 SMs | 12-cycle budget | 2 cycles | `make test-cbar` |
 
-Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%). Cells exclude RAM macros. Every unit needs 190 ps of slack. Each figure is from one run of its make target. The atomic unit, the target's warp head, bank ports and response parts, and the response router were synthesized before their last change, so their figures are of the version before it.
+Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%). Cells exclude RAM macros. Every unit needs 190 ps of slack. Each figure is from one run of its make target. The target's warp head and arbiter, and the response router, were synthesized before their last change, so their figures are of the version before it.
 
 | Unit | Instances | Cells | Worst setup slack | Make target |
 |---|---|---|---|---|
 | Request agent | 16 | 204,852 | +245.1 ps | `make synth-req_agent` |
 | Target: warp head | 16 | 131,374 | −983.6 ps | `make synth-target_warp` |
 | Target: arbiter | 16 | 4,929 | −1,705.4 ps | `make synth-target_arb` |
-| Target: bank macros and read decode | 16 | 14,979 | −1,226.0 ps | `make synth-target_banks` |
-| Target: bank ports, scrub queue and error report | 16 | 12,090 | −208.9 ps | `make synth-target_core` |
-| Target: ordered flit head | 16 | 7,118 | −1,037.6 ps | `make synth-target_flit_ordered` |
-| Target: response parts (slots, local crossbar, merge, acknowledgments) | 16 | 2,699 to 18,422 each | +197.1 to +277.0 ps | `make synth-target_lrsp_slots` and others |
-| Atomic unit | 16 | 12,776 | +214 ps | `make synth-atomic` |
-| Transaction barriers | 16 | 9,155 | +6.0 ps | `make synth-txbar` |
+| Target: bank macros and read decode | 16 | 17,878 | +157.0 ps, the macro's own read data | `make synth-target_banks` |
+| Target: bank ports, scrub queue and error report | 16 | 12,052 | +251.0 ps | `make synth-target_core` |
+| Target: ordered flit head | 16 | 8,334 | +243.9 ps | `make synth-target_flit_ordered` |
+| Target: ingress queues | 16 | 44,010 | +203.2 ps | `make synth-target_ingress` |
+| Target: bulk and own-rank flit heads | 16 each | 8,386, 8,334 | +245.4, +243.9 ps | `make synth-target_flit_bulk`, `make synth-target_flit_own` |
+| Target: response parts (slots, local crossbar, merge, acknowledgments) | 16 | 3,016 to 21,955 each | +201.4 to +277.0 ps | `make synth-target_lrsp_slots` and others |
+| Atomic unit | 16 | 12,661 | +214.0 ps | `make synth-atomic` |
+| Transaction barriers | 16 | 9,537 | +207.2 ps | `make synth-txbar` |
 | Request router, 16 ports, 2 channels | 1 | 340,221 | +112.7 ps | `make synth-req_router` |
 | Response router, 16 ports, 1 channel | 1 | 225,681 | +275.8 ps | `make synth-rsp_router` |
 | Multicast stage, with the router's row type | in the request router | 11,584 | +275.7 ps | `make synth-mcast` |
@@ -133,9 +135,9 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast
 
 Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing. No test fails today.
 
-- The target misses 533 MHz. With the bank path in offer, grant and bank stages its parts miss by up to 1,705 ps (`make synth-target_arb`): the grant stage still picks the atomic operation and runs the per-bank grant chain in one cycle, and the warp head, flit heads and read decode have paths from an input to an output or late outputs. This is the first attempt at the new structure, and the target document gives each part. The whole target has not been synthesized (`make synth-target`).
+- The target misses 533 MHz. With the bank path in offer, grant and bank stages its arbiter and warp head miss by up to 1,705 ps (`make synth-target_arb`): the grant stage still picks the atomic operation and runs the per-bank grant chain in one cycle, and the warp head has paths from an input to an output. The other parts drive their outputs from flops, and the bank macros' read data, which the atomic pipeline takes straight from the macros, ends 157 ps inside the output budget (`make synth-target_banks`), short of 190 ps by the macro's own 218 ps clock-to-output time. The target document gives each part. The whole target has not been synthesized (`make synth-target`).
 - The request router has +112.7 ps (`make synth-req_router`), short of 190 ps after two attempts, on the path from a multicast stage's registers through the allocation and the fork into the stage's age register.
-- The transaction barriers (+6.0 ps, `idle_o`), the control unit (+164.7 ps, the ECC injection outputs) and the target's local response slots (+197.1 ps before their last change) are short of, or near, 190 ps.
+- The control unit (+164.7 ps, the ECC injection outputs) is short of 190 ps.
 - The node still places logic between units on the response side: the response credit counter and the destination decode between the target and the response router, and the decode of bulk acknowledgments in front of the bulk engine. The stitched netlist has not been timed with glue that the flow has buffered, and `make budgets` has not been run on the present RTL.
 - No 16-SM block is stitched, so no crossing of the default build is timed.
 - Only the cluster barrier is laid out with the present RTL and SDC. The response router fails in three floorplans: every input bit written into an input buffer macro needs hold buffers, because the macro's 50 ps hold exceeds the 40 ps minimum input delay, and at 30% utilization global routing overflows (4,850) while at 40% and 20% the hold buffers do not fit (`make pnr-rsp_router`). The request router has the same input buffers and is not laid out.
