@@ -140,8 +140,8 @@ $(addprefix ci-,$(CI_STAGES)): ci-%:
 # names the flow scripts' folder and comes from the environment. The flow runs with one job,
 # because its rule for the Yosys netlist names two files and a parallel make runs it twice.
 SYNTH_WORK := $(BUILD)/syn
-SYNTH_UNITS ?= req_agent target req_router rsp_router ctrl \
-  $(foreach u,scope txbar bulk mcast cbar,$(if $(wildcard rtl/imd_$(u).sv),$(u)))
+# The whole target takes longer than an hour, so make synth runs its parts.
+SYNTH_UNITS ?= req_agent $(TARGET_PARTS) txbar req_router rsp_router ctrl scope bulk mcast cbar
 SYNTH_FLOW = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(SYNTH_WORK) SYNTH_UNIT=$*
 

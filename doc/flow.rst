@@ -185,13 +185,15 @@ Synthesis
 
 ``make synth`` synthesizes every unit of the default build (16 SMs,
 256 KiB, 32 banks, 64 trackers, every feature) and times each netlist at
-the slow corner. You can run one unit with ``make synth-<unit>`` (for
+the slow corner. The target is synthesized as its kept parts
+(``TARGET_PARTS`` in ``syn/pnr.mk``), because the whole target takes
+longer than an hour. You can run one unit with ``make synth-<unit>`` (for
 example ``make synth-target``), and ``SYNTH_UNITS`` sets the list. The
 flow's work folder is ``build/syn``, and each unit's logs are under
-``build/syn/logs/asap7/imd/<unit>``. The flow runs with one job, because
-its rule for the netlist names two files and a parallel make would start
-the Yosys step twice. The request agent and the target take about an
-hour each.
+``build/syn/logs/asap7/imd/<unit>``. Each unit's flow runs with one job,
+because its rule for the netlist names two files and a parallel make
+would start the Yosys step twice, but ``make -j`` runs several units at
+once.
 
 Yosys reads the RTL with ``read_slang`` (``SYNTH_HDL_FRONTEND = slang``).
 ``SYNTH_ARGS = -noabc`` leaves the mapping to the flow's own ABC pass.

@@ -3,10 +3,12 @@
 PNR_WORK := $(BUILD)/pnr
 PNR_UNITS ?= cbar scope ctrl bulk txbar mcast req_router rsp_router $(PNR_TARGET_PARTS)
 
-# The target is laid out as its kept submodules, the transaction barriers among them
-PNR_TARGET_PARTS := target_banks target_ingress target_flit_ordered target_flit_bulk \
+# The target is synthesized and laid out as its kept submodules. The transaction barriers are
+# one of them, named txbar.
+TARGET_PARTS := target_banks target_ingress target_flit_ordered target_flit_bulk \
   target_flit_own target_rsp_ordered target_rsp_own target_bulk target_arb target_core \
-  target_merge atomic target_lrsp_slots target_lrsp_lanes
+  target_merge atomic target_lrsp_slots target_lrsp_lanes target_warp
+PNR_TARGET_PARTS = $(filter-out $(PNR_TOO_LARGE),$(TARGET_PARTS))
 
 # Units past about 60,000 cells, which need more memory than one build machine has. They fail
 # make pnr until they are split into parts that are laid out alone.

@@ -16,13 +16,33 @@ TOPS = {
     "bulk": "imd_bulk",
     "mcast": "imd_mcast_unit",
     "cbar": "imd_cbar",
+    "atomic": "imd_atomic",
+    "target_banks": "imd_target_banks",
+    "target_ingress": "imd_target_ingress_unit",
+    "target_flit_ordered": "imd_target_flit",
+    "target_flit_bulk": "imd_target_flit_bulk",
+    "target_flit_own": "imd_target_flit_own",
+    "target_rsp_ordered": "imd_target_rsp",
+    "target_rsp_own": "imd_target_rsp_own",
+    "target_bulk": "imd_target_bulk",
+    "target_arb": "imd_target_arb",
+    "target_core": "imd_target_core",
+    "target_merge": "imd_target_merge",
+    "target_lrsp_slots": "imd_target_lrsp_slots",
+    "target_lrsp_lanes": "imd_target_lrsp_lanes",
+    "target_warp": "imd_target_warp",
+    "target_warp_load": "imd_target_warp_load",
+    "target_warp_head": "imd_target_warp_head",
+    "target_warp_picks": "imd_target_warp_picks",
 }
 MACRO = re.compile(r"fake(?:ram7|regfile)_(\d+)x(\d+)$")
-# Instances of each unit in the default build, for the sum over the block. The transaction
-# barriers sit inside the target and the multicast stage inside the request router.
+# Instances of each unit in the default build, for the sum over the block. The multicast stage
+# sits inside the request router. A target has four local response lane groups and four warp
+# bank offer parts, and the parts sit inside the whole target when it is listed.
 SMS = 16
 INSTANCES = {"req_agent": SMS, "target": SMS, "bulk": SMS, "scope": SMS, "req_router": 1,
-             "rsp_router": 1, "ctrl": 1, "cbar": 1, "txbar": 0, "mcast": 0}
+             "rsp_router": 1, "ctrl": 1, "cbar": 1, "mcast": 0}
+PART_INSTANCES = {"target_lrsp_lanes": 4 * SMS, "target_warp_picks": 4 * SMS}
 FLOP = re.compile(r"^(DFF|ASYNC_DFF)")
 ROW = re.compile(r"^\s+(\d+)\s+(?:[\d.]+(?:E[+-]\d+)?|-)\s+(\S+)$")
 
@@ -106,7 +126,12 @@ def main():
                 macros += number
                 ram_bits += number * int(macro.group(1)) * int(macro.group(2))
         slack, start, end = timing(read(reports / "synth_timing.txt"), unit)
-        count = INSTANCES[unit]
+        if unit in INSTANCES:
+            count = INSTANCES[unit]
+        elif "target" in units:
+            count = 0
+        else:
+            count = PART_INSTANCES.get(unit, SMS)
         for index, value in enumerate((total - macros, flops, ram_bits)):
             sums[index] += count * value
         print(f"| {unit:<12} | {count if count else 'inside':>9} | {total - macros:>9,} | {flops:>7,} "
