@@ -83,7 +83,7 @@ Figures from `make ci` unless another target is named.
 
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
-| Uncontended 128 B `dsm.ld`, command beat to last lane | 30 cycles at 2, 8 and 16 SMs | 27 cycles at 2, 4, 7, 8 and 16 SMs | `make test-top` (`latency`) |
+| Uncontended 128 B `dsm.ld`, command beat to last lane | 30 cycles at 2, 8 and 16 SMs | 28 cycles at 4 SMs | `make test-top` (`latency`) |
 | All-to-all 128 B stores, 16 SMs, local traffic on half the bank cycles, worst SM | 75% of 32 B/cycle | 76.5% (mean 79.0%) | `make test-top` (`alltoall`) |
 | Permutation stores, 16 SMs | 90% | 100% | `make test-top` (`permutation`) |
 | `cbar`, 16 SMs arriving together, last arrive to release beat | 20 cycles | 18 (1 warp per block), 13 (16 warps) | `make test-top` (`cbar_latency`) |
@@ -100,19 +100,21 @@ Figures from `make ci` unless another target is named.
 | Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) of an earlier RTL | `make gate-test`, `make gate-test-units` |
 | Cluster barrier alone, last arrival to release, 16 SMs | 12-cycle budget | 2 cycles | `make test-cbar` |
 
-Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%, except the target's bank grant loop, whose split the target document gives). Cells exclude RAM macros. Every unit needs 190 ps of slack. Each figure is from one run of its make target. The atomic unit, the target's warp head, bank ports and response parts, and the response router were synthesized before their last change, so their figures are of the version before it.
+Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%, except the target's bank grant loop, whose split the target document gives). Cells exclude RAM macros. Every unit needs 190 ps of slack. Each figure is from one run of its make target. The target's warp head and the response router were synthesized before their last change, so their figures are of the version before it.
 
 | Unit | Instances | Cells | Worst setup slack | Make target |
 |---|---|---|---|---|
 | Request agent | 16 | 204,852 | +245.1 ps | `make synth-req_agent` |
 | Target: warp head | 16 | 131,374 | −983.6 ps | `make synth-target_warp` |
 | Target: arbiter (grant loop split of the target document) | 16 | 9,704 | +80.5 ps | `make synth-target_arb` |
-| Target: bank macros and read decode | 16 | 14,979 | −1,226.0 ps | `make synth-target_banks` |
-| Target: bank ports, scrub queue and error report | 16 | 12,215 | −121.7 ps | `make synth-target_core` |
-| Target: ordered flit head | 16 | 7,118 | −1,767.6 ps | `make synth-target_flit_ordered` |
-| Target: response parts (slots, local crossbar, merge, acknowledgments) | 16 | 2,699 to 18,422 each | +197.1 to +277.0 ps | `make synth-target_lrsp_slots` and others |
-| Atomic unit | 16 | 12,776 | +214 ps | `make synth-atomic` |
-| Transaction barriers | 16 | 9,155 | +6.0 ps | `make synth-txbar` |
+| Target: bank macros and read decode | 16 | 17,878 | +157.0 ps, the macro's own read data | `make synth-target_banks` |
+| Target: bank ports, scrub queue and error report | 16 | 12,052 | −34.1 ps, from its grants | `make synth-target_core` |
+| Target: ordered flit head | 16 | 8,334 | −389.5 ps, from its grants | `make synth-target_flit_ordered` |
+| Target: ingress queues | 16 | 44,010 | +203.2 ps | `make synth-target_ingress` |
+| Target: bulk and own-rank flit heads | 16 each | 8,386, 8,334 | −505.3, −389.5 ps, from their grants | `make synth-target_flit_bulk`, `make synth-target_flit_own` |
+| Target: response parts (slots, local crossbar, merge, acknowledgments) | 16 | 3,016 to 21,955 each | +201.4 to +277.0 ps | `make synth-target_lrsp_slots` and others |
+| Atomic unit | 16 | 12,661 | +214.0 ps | `make synth-atomic` |
+| Transaction barriers | 16 | 9,537 | +7.3 ps, its operation offer | `make synth-txbar` |
 | Request router, 16 ports, 2 channels | 1 | 340,221 | +112.7 ps | `make synth-req_router` |
 | Response router, 16 ports, 1 channel | 1 | 225,681 | +275.8 ps | `make synth-rsp_router` |
 | Multicast stage, with the router's row type | in the request router | 11,584 | +275.7 ps | `make synth-mcast` |
@@ -136,10 +138,10 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast
 
 Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing. No test fails today.
 
-- The target misses 533 MHz. With the bank path in offer, grant and bank stages, the arbiter meets its share of the grant loop with 80 ps before placement, short of the 190 ps margin (`make synth-target_arb`), and the flit heads miss theirs by 364 ps from the grants and 326 ps at their offers. The warp head, flit heads and read decode also have paths from an input to an output or late outputs, and the target document gives each part. The whole target has not been synthesized (`make synth-target`).
+- The target misses 533 MHz after two attempts at the offer, grant and bank stages. The grant loop (offer registers in the heads, grants in the arbiter, bank port registers in the core and the granted words cleared in the heads, in one cycle) needs about 2.2 ns with the wires at both crossings, and its split in `syn/imd.sdc` leaves the arbiter +80.5 ps (`make synth-target_arb`), the core −34.1 ps, the flit heads −389.5 to −505.3 ps from their grants, and the transaction barriers +7.3 ps at their operation offer (`make synth-UNIT` of each part). The bank macros' read data has +157.0 ps, short of 190 ps by the macro's 218 ps clock-to-output time. The warp head (−983.6 ps) still has a path from `req_i` through its load decode to `load_wait_o`. The target document gives each part.
 - The request router has +112.7 ps (`make synth-req_router`), short of 190 ps after two attempts, on the path from a multicast stage's registers through the allocation and the fork into the stage's age register.
-- The transaction barriers (+6.0 ps, `idle_o`), the control unit (+164.7 ps, the ECC injection outputs) and the target's local response slots (+197.1 ps before their last change) are short of, or near, 190 ps.
-- One gate of glue is left between units: the request agent's own-rank hold closes the local port and the bulk engine's reads in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (the interface document lists the glue). On the stitched 4-SM netlist of the RTL before the target's arbiter change and the glue moves, with the glue buffered and nodes 1 to 3 emptied, the worst setup slack is −1,639.5 ps at WC, from the transaction barriers' `busy_o` through the target's arbiter into its warp head, and the worst hold slack is +3.6 ps at BC (`make timing-block`). Nodes 1 to 3 need more memory than a build machine can spare, the worst crossing between the other units is hidden behind that path, and the present RTL has not been stitched.
+- The control unit (+164.7 ps, the ECC injection outputs) is short of 190 ps.
+- One gate of glue is left between units: the request agent's own-rank hold closes the local port and the bulk engine's reads in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (the interface document lists the glue). On the stitched 4-SM netlist of the RTL before the target's arbiter, parts and glue changes, with the glue buffered and nodes 1 to 3 emptied, the worst setup slack is −1,639.5 ps at WC, from the transaction barriers' `busy_o` through the target's arbiter into its warp head, and the worst hold slack is +3.6 ps at BC (`make timing-block`). Nodes 1 to 3 need more memory than a build machine can spare, the worst crossing between the other units is hidden behind that path, and the present RTL has not been stitched.
 - No 16-SM block is stitched, so no crossing of the default build is timed.
 - Only the cluster barrier, the scope unit and the target's local response lanes are laid out with the present RTL and SDC. The response router's macros are placed by script in strips with pin channels for their hold buffers, and it is placed and globally routed without overflow, but its detailed routing grew to 13.9 GB in the first pass and was stopped twice by the out-of-memory killer of the shared build machine (`make pnr-rsp_router`). The request router has the same floorplan and is not laid out.
 - The target's warp head (131,374 cells at 16 SMs) is one part, past the 60,000 cells a build machine can lay out at 4 SMs, and the request agent (193,546 cells at 4 SMs) is not split.
