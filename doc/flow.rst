@@ -504,11 +504,11 @@ of the target's parts before placement.
    * - Request router (``imd_router``, 4 ports, 2 channels, multicast)
      - 36,154
      - 96
-     - Not laid out, because the response router has not routed. Its macros are placed by the same script, in 8 strips
+     - Not laid out. Its macros are placed by the same script as the response router's, in 8 strips
    * - Response router (``imd_rsp_router``, 4 ports, 1 channel)
      - 24,741
      - 84
-     - Placed with the scripted macro strips, clock tree built with 2,146 hold buffers and globally routed without overflow with 753 more (``make pnr-rsp_router``). After global routing the flow reports +205 ps worst setup slack and +17 ps worst hold slack. Detailed routing was stopped twice by the out-of-memory killer of the shared build machine during its first pass, at 12.3 GB halfway through it and at 13.9 GB after 70% of it with 7,352 violations open
+     - Routed clean at both corners with the scripted macro strips (see the layout table). Detailed routing peaks at 15.8 GB and the whole layout takes 53 minutes, so it must run alone on a 24 GB machine
    * - Request agent (``imd_req_agent``)
      - 193,546
      - 11
