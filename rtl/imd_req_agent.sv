@@ -70,116 +70,144 @@ module imd_req_agent
     output err_report_t                   err_o
 );
 
+  localparam int unsigned Buffers = 2;
   localparam int unsigned InjectDepth = 4;
   localparam int unsigned InjectCountW = $clog2(InjectDepth + 1);
   localparam int unsigned FlightW = $clog2(MaxTrackers + 1);
 
-  // Coalescer to tracker
-  logic                             alloc_valid;
-  logic        [     TagW-1:0]      alloc_tag;
-  logic                             alloc;
-  logic                             alloc_posted;
-  logic                             alloc_write;
-  logic                             note;
-  logic        [     TagW-1:0]      note_tag;
-  logic        [  OffsetW-1:0]      note_offset;
+  // Coalescer and gather stage to tracker
+  logic                                             alloc_valid;
+  logic        [      TagW-1:0]                     alloc_tag;
+  logic                                             alloc;
+  logic                                             alloc_posted;
+  logic                                             alloc_write;
+  logic                                             note;
+  logic        [      TagW-1:0]                     note_tag;
+  logic        [   OffsetW-1:0]                     note_offset;
 
-  // Coalescer to injection queue
-  logic                             flit_room;
-  logic                             drained;
-  logic                             flit_valid;
-  req_flit_t                        flit;
-  logic                             flit_own;
-  logic                             flit_write;
-  logic        [      SmW-1:0]      flit_dest;
+  // Coalescer to gather stage and lane images
+  logic                                             select;
+  logic                                             select_buf;
+  logic        [     Lanes-1:0]                     select_lanes;
+  logic                                             select_last;
+  logic                                             select_own;
+  logic        [     AddrW-1:0]                     select_addr;
+  logic        [       SmW-1:0]                     select_dest;
+  issue_cmd_t                                       select_cmd;
+  logic        [           2:0]                     select_size;
+  logic        [     Lanes-1:0][     SubW-1:0]      select_offset;
+  logic                                             gather_buf;
+  logic                                             gather_last;
+  logic        [     Lanes-1:0]                     gather_lanes;
+  logic        [AddrW-SubW-1:0]                     gather_sector;
+  logic                                             image_write;
+  logic                                             image_write_buf;
+  logic        [ LaneBytes-1:0]                     image_positions;
+  logic        [     Lanes-1:0][LaneBytes-1:0][7:0] image_data;
+  logic        [     Lanes-1:0][LaneBytes-1:0][7:0] image;
+
+  // Gather stage to injection queue
+  logic                                             flit_room;
+  logic                                             drained;
+  logic                                             flit_valid;
+  req_flit_t                                        flit;
+  logic                                             flit_own;
+  logic                                             flit_write;
+  logic        [       SmW-1:0]                     flit_dest;
 
   // Coalescer to reassembly
-  logic                             ctx_valid;
-  logic                             ctx_ready;
-  op_e                              ctx_op;
-  logic        [    WarpW-1:0]      ctx_warp;
-  logic        [          2:0]      ctx_size;
-  logic        [          1:0]      ctx_last_beat;
-  logic                             ctx_has_flits;
-  status_e     [    Lanes-1:0]      ctx_lane_status;
-  logic        [    Lanes-1:0][4:0] ctx_lane_offset;
-  logic                             walk_valid;
-  logic        [     TagW-1:0]      walk_tag;
-  logic        [    Lanes-1:0]      walk_lanes;
-  logic                             walk_last;
+  logic                                             ctx_valid;
+  logic                                             ctx_ready;
+  op_e                                              ctx_op;
+  logic        [     WarpW-1:0]                     ctx_warp;
+  logic        [           2:0]                     ctx_size;
+  logic        [           1:0]                     ctx_last_beat;
+  logic                                             ctx_has_flits;
+  status_e     [     Lanes-1:0]                     ctx_lane_status;
+  logic        [     Lanes-1:0][          4:0]      ctx_lane_offset;
+  logic                                             walk_valid;
+  logic        [     Lanes-1:0]                     walk_lanes;
+  logic                                             walk_last;
 
   // Errors and state
-  logic                             local_err_valid;
-  logic                             local_err_ready;
-  status_e                          local_err_status;
-  logic        [  OffsetW-1:0]      local_err_offset;
-  logic                             posted_err;
-  logic                             posted_err_next;
-  logic        [      SmW-1:0]      posted_err_source;
-  logic        [  OffsetW-1:0]      posted_err_offset;
-  logic                             own_pending;
-  logic                             own_accept;
-  logic                             coalesce_idle;
-  logic                             tracker_idle;
-  logic                             reassemble_idle;
-
-  logic                             read_done;
+  logic                                             local_err_valid;
+  logic                                             local_err_ready;
+  status_e                                          local_err_status;
+  logic        [   OffsetW-1:0]                     local_err_offset;
+  logic                                             posted_err;
+  logic                                             posted_err_next;
+  logic        [       SmW-1:0]                     posted_err_source;
+  logic        [   OffsetW-1:0]                     posted_err_offset;
+  logic                                             own_pending;
+  logic                                             own_accept;
+  logic                                             coalesce_idle;
+  logic                                             tracker_idle;
+  logic                                             reassemble_idle;
 
   // Issue port after the skid register and the copy limit
-  logic                             enable_q;
-  logic                             issue_take;
-  logic                             skid_valid_q;
-  issue_beat_t                      skid_beat_q;
-  logic                             beat_valid;
-  logic                             beat_ready;
-  issue_beat_t                      beat;
-  logic                             coalesce_valid;
-  logic                             coalesce_ready;
+  logic                                             enable_q;
+  logic                                             issue_take;
+  logic                                             skid_valid_q;
+  issue_beat_t                                      skid_beat_q;
+  logic                                             beat_valid;
+  logic                                             beat_ready;
+  issue_beat_t                                      beat;
+  logic                                             coalesce_valid;
+  logic                                             coalesce_ready;
 
   // Side commands and merged completions
-  logic        [SideUnits-1:0]      side_valid;
-  logic                             side_ready;
-  logic                             done_valid;
-  logic                             done_ready;
-  wrsp_t                            done;
-  logic                             done_pushed;
-  logic                             done_idle;
+  logic        [ SideUnits-1:0]                     side_valid;
+  logic                                             side_ready;
+  logic                                             done_valid;
+  logic                                             done_ready;
+  wrsp_t                                            done;
+  logic                                             done_pushed;
+  logic                                             done_idle;
 
   // Reassembly to tracker
-  logic        [     TagW-1:0]      query_tag;
-  logic                             query_responded;
-  logic                             free;
-  logic        [     TagW-1:0]      free_tag;
+  logic        [      TagW-1:0]                     query_tag;
+  logic                                             query_responded;
+  logic                                             free;
+  logic        [      TagW-1:0]                     free_tag;
 
   imd_req_coalesce #(
       .Cfg         (Cfg),
-      .issue_beat_t(issue_beat_t),
-      .req_flit_t  (req_flit_t)
+      .issue_beat_t(issue_beat_t)
   ) u_coalesce (
       .clk               (clk),
       .rst_n             (rst_n),
       .node_id_i         (node_id_i),
       .node_cfg_i        (node_cfg_i),
       .enable_i          (enable_q),
-      .epoch_i           (epoch_i),
       .issue_valid_i     (coalesce_valid),
       .issue_ready_o     (coalesce_ready),
       .issue_beat_i      (beat),
       .alloc_valid_i     (alloc_valid),
-      .alloc_tag_i       (alloc_tag),
       .alloc_o           (alloc),
       .alloc_posted_o    (alloc_posted),
       .alloc_write_o     (alloc_write),
-      .note_o            (note),
-      .note_tag_o        (note_tag),
-      .note_offset_o     (note_offset),
       .flit_room_i       (flit_room),
       .drained_i         (drained),
-      .flit_valid_o      (flit_valid),
-      .flit_o            (flit),
-      .flit_own_o        (flit_own),
-      .flit_write_o      (flit_write),
-      .flit_dest_o       (flit_dest),
+      .select_o          (select),
+      .select_buf_o      (select_buf),
+      .select_lanes_o    (select_lanes),
+      .select_last_o     (select_last),
+      .select_own_o      (select_own),
+      .select_addr_o     (select_addr),
+      .select_dest_o     (select_dest),
+      .select_cmd_o      (select_cmd),
+      .select_size_o     (select_size),
+      .select_offset_o   (select_offset),
+      .gather_valid_i    (flit_valid),
+      .gather_own_i      (flit_own),
+      .gather_buf_i      (gather_buf),
+      .gather_last_i     (gather_last),
+      .gather_lanes_i    (gather_lanes),
+      .gather_sector_i   (gather_sector),
+      .image_write_o     (image_write),
+      .image_write_buf_o (image_write_buf),
+      .image_positions_o (image_positions),
+      .image_data_o      (image_data),
       .ctx_valid_o       (ctx_valid),
       .ctx_ready_i       (ctx_ready),
       .ctx_op_o          (ctx_op),
@@ -190,7 +218,6 @@ module imd_req_agent
       .ctx_lane_status_o (ctx_lane_status),
       .ctx_lane_offset_o (ctx_lane_offset),
       .walk_valid_o      (walk_valid),
-      .walk_tag_o        (walk_tag),
       .walk_lanes_o      (walk_lanes),
       .walk_last_o       (walk_last),
       .side_valid_o      (side_valid),
@@ -203,6 +230,56 @@ module imd_req_agent
       .own_pending_o     (own_pending),
       .own_accept_o      (own_accept),
       .idle_o            (coalesce_idle)
+  );
+
+  // Hold the lane data of both staging buffers
+  imd_req_image #(
+      .Buffers(Buffers)
+  ) u_image (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .write_i         (image_write),
+      .write_buf_i     (image_write_buf),
+      .write_position_i(image_positions),
+      .write_image_i   (image_data),
+      .select_buf_i    (select_buf),
+      .read_image_o    (image)
+  );
+
+  // Form each selected flit from the lane images
+  imd_req_gather #(
+      .req_flit_t(req_flit_t),
+      .Buffers   (Buffers)
+  ) u_gather (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .node_id_i      (node_id_i),
+      .cluster_i      (node_cfg_i.cluster),
+      .epoch_i        (epoch_i),
+      .select_i       (select),
+      .select_buf_i   (select_buf),
+      .select_lanes_i (select_lanes),
+      .select_tag_i   (alloc_tag),
+      .select_last_i  (select_last),
+      .select_own_i   (select_own),
+      .select_addr_i  (select_addr),
+      .select_dest_i  (select_dest),
+      .select_cmd_i   (select_cmd),
+      .select_size_i  (select_size),
+      .select_offset_i(select_offset),
+      .image_i        (image),
+      .flit_valid_o   (flit_valid),
+      .flit_o         (flit),
+      .flit_own_o     (flit_own),
+      .flit_write_o   (flit_write),
+      .flit_dest_o    (flit_dest),
+      .gather_buf_o   (gather_buf),
+      .gather_last_o  (gather_last),
+      .gather_lanes_o (gather_lanes),
+      .gather_sector_o(gather_sector),
+      .note_o         (note),
+      .note_tag_o     (note_tag),
+      .note_offset_o  (note_offset)
   );
 
   imd_req_tracker #(
@@ -254,7 +331,7 @@ module imd_req_agent
       .ctx_lane_status_i(ctx_lane_status),
       .ctx_lane_offset_i(ctx_lane_offset),
       .walk_valid_i     (walk_valid),
-      .walk_tag_i       (walk_tag),
+      .walk_tag_i       (alloc_tag),
       .walk_lanes_i     (walk_lanes),
       .walk_last_i      (walk_last),
       .rsp_valid_i      (rsp_valid_i),
@@ -269,7 +346,7 @@ module imd_req_agent
       .wrsp_valid_o     (wrsp_valid_o),
       .wrsp_ready_i     (wrsp_ready_i),
       .wrsp_o           (wrsp_o),
-      .read_done_o      (read_done),
+      .read_done_o      (read_done_o),
       .idle_o           (reassemble_idle)
   );
 
@@ -432,14 +509,12 @@ module imd_req_agent
     end
   end
 
-  // Report loads and atomics to the scope unit as they start and return
+  // Report loads and atomics to the scope unit as they start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_start_o <= 1'b0;
-      read_done_o  <= 1'b0;
     end else begin
       read_start_o <= ctx_valid && ctx_ready;
-      read_done_o  <= read_done;
     end
   end
 
@@ -568,6 +643,8 @@ module imd_req_agent
   ));
   copies_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) copies_open <= CopyCountW'(Copies));
+  image_read_follows_gather_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> gather_buf == $past(select_buf));
   copy_done_counted_a :
   assert property (@(posedge clk) disable iff (!rst_n) copy_done |-> copies_open != '0);
 `endif

@@ -1,67 +1,78 @@
 // Request coalescer
 
+(* keep_hierarchy *)
 module imd_req_coalesce
   import imd_pkg::*;
   import imd_req_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault,
-    parameter type issue_beat_t = imd_pkg::issue_beat_t,
-    parameter type req_flit_t = imd_pkg::req_flit_t
+    parameter type issue_beat_t = imd_pkg::issue_beat_t
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic        [      SmW-1:0]      node_id_i,
-    input  node_cfg_t                        node_cfg_i,
-    input  logic                             enable_i,
-    input  logic                             epoch_i,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic        [       SmW-1:0]                     node_id_i,
+    input  node_cfg_t                                        node_cfg_i,
+    input  logic                                             enable_i,
     // Warp issue
-    input  logic                             issue_valid_i,
-    output logic                             issue_ready_o,
-    input  issue_beat_t                      issue_beat_i,
+    input  logic                                             issue_valid_i,
+    output logic                                             issue_ready_o,
+    input  issue_beat_t                                      issue_beat_i,
     // Tracker allocation
-    input  logic                             alloc_valid_i,
-    input  logic        [     TagW-1:0]      alloc_tag_i,
-    output logic                             alloc_o,
-    output logic                             alloc_posted_o,
-    output logic                             alloc_write_o,
-    output logic                             note_o,
-    output logic        [     TagW-1:0]      note_tag_o,
-    output logic        [  OffsetW-1:0]      note_offset_o,
-    // Flits toward the injection queue
-    input  logic                             flit_room_i,
-    input  logic                             drained_i,
-    output logic                             flit_valid_o,
-    output req_flit_t                        flit_o,
-    output logic                             flit_own_o,
-    output logic                             flit_write_o,
-    output logic        [      SmW-1:0]      flit_dest_o,
+    input  logic                                             alloc_valid_i,
+    output logic                                             alloc_o,
+    output logic                                             alloc_posted_o,
+    output logic                                             alloc_write_o,
+    // Flit selected for the gather stage
+    input  logic                                             flit_room_i,
+    input  logic                                             drained_i,
+    output logic                                             select_o,
+    output logic                                             select_buf_o,
+    output logic        [     Lanes-1:0]                     select_lanes_o,
+    output logic                                             select_last_o,
+    output logic                                             select_own_o,
+    output logic        [     AddrW-1:0]                     select_addr_o,
+    output logic        [       SmW-1:0]                     select_dest_o,
+    output issue_cmd_t                                       select_cmd_o,
+    output logic        [           2:0]                     select_size_o,
+    output logic        [     Lanes-1:0][     SubW-1:0]      select_offset_o,
+    // Flit in the gather stage
+    input  logic                                             gather_valid_i,
+    input  logic                                             gather_own_i,
+    input  logic                                             gather_buf_i,
+    input  logic                                             gather_last_i,
+    input  logic        [     Lanes-1:0]                     gather_lanes_i,
+    input  logic        [AddrW-SubW-1:0]                     gather_sector_i,
+    // Lane image writes
+    output logic                                             image_write_o,
+    output logic                                             image_write_buf_o,
+    output logic        [ LaneBytes-1:0]                     image_positions_o,
+    output logic        [     Lanes-1:0][LaneBytes-1:0][7:0] image_data_o,
     // Completion context of a load or atomic instruction
-    output logic                             ctx_valid_o,
-    input  logic                             ctx_ready_i,
-    output op_e                              ctx_op_o,
-    output logic        [    WarpW-1:0]      ctx_warp_o,
-    output logic        [          2:0]      ctx_size_o,
-    output logic        [          1:0]      ctx_last_beat_o,
-    output logic                             ctx_has_flits_o,
-    output status_e     [    Lanes-1:0]      ctx_lane_status_o,
-    output logic        [    Lanes-1:0][4:0] ctx_lane_offset_o,
+    output logic                                             ctx_valid_o,
+    input  logic                                             ctx_ready_i,
+    output op_e                                              ctx_op_o,
+    output logic        [     WarpW-1:0]                     ctx_warp_o,
+    output logic        [           2:0]                     ctx_size_o,
+    output logic        [           1:0]                     ctx_last_beat_o,
+    output logic                                             ctx_has_flits_o,
+    output status_e     [     Lanes-1:0]                     ctx_lane_status_o,
+    output logic        [     Lanes-1:0][          4:0]      ctx_lane_offset_o,
     // Lanes served by each load or atomic flit
-    output logic                             walk_valid_o,
-    output logic        [     TagW-1:0]      walk_tag_o,
-    output logic        [    Lanes-1:0]      walk_lanes_o,
-    output logic                             walk_last_o,
+    output logic                                             walk_valid_o,
+    output logic        [     Lanes-1:0]                     walk_lanes_o,
+    output logic                                             walk_last_o,
     // Instructions for other units
-    output logic        [SideUnits-1:0]      side_valid_o,
-    input  logic                             side_ready_i,
-    output issue_cmd_t                       side_cmd_o,
+    output logic        [ SideUnits-1:0]                     side_valid_o,
+    input  logic                                             side_ready_i,
+    output issue_cmd_t                                       side_cmd_o,
     // Lane failures of posted instructions
-    output logic                             local_err_valid_o,
-    input  logic                             local_err_ready_i,
-    output status_e                          local_err_status_o,
-    output logic        [  OffsetW-1:0]      local_err_offset_o,
-    output logic                             own_pending_o,
-    output logic                             own_accept_o,
-    output logic                             idle_o
+    output logic                                             local_err_valid_o,
+    input  logic                                             local_err_ready_i,
+    output status_e                                          local_err_status_o,
+    output logic        [   OffsetW-1:0]                     local_err_offset_o,
+    output logic                                             own_pending_o,
+    output logic                                             own_accept_o,
+    output logic                                             idle_o
 );
 
   localparam int unsigned Buffers = 2;
@@ -73,8 +84,6 @@ module imd_req_coalesce
     LayoutQuad   = 2'd2,
     LayoutPair   = 2'd3
   } layout_e;
-
-  typedef logic [Lanes-1:0][LaneBytes-1:0][7:0] lane_image_t;
 
   // Staging buffers
   logic       [Buffers-1:0]                       buf_busy;
@@ -323,7 +332,7 @@ module imd_req_coalesce
   assign step = work_ready && work_memory && has_work && resources && start_ok;
   assign fire_flit = step && flit_now;
   assign fire_none = work_ready && !work_side && !has_work && start_ok;
-  assign fire_side = work_ready && work_side && !flit_valid_o && drained_i;
+  assign fire_side = work_ready && work_side && !gather_valid_i && drained_i;
 
   // Allocate a tracker per flit
   assign alloc_o = fire_flit;
@@ -351,7 +360,6 @@ module imd_req_coalesce
 
   // Record the lanes of each flit
   assign walk_valid_o = fire_flit && work_needs_ctx;
-  assign walk_tag_o = alloc_tag_i;
   assign walk_lanes_o = join_lanes;
   assign walk_last_o = last_flit;
 
@@ -364,58 +372,22 @@ module imd_req_coalesce
   // Flit gather
   // ---------------------------------------------------------------------------
 
-  logic                                   flit_q_valid;
-  logic                                   flit_q_buf;
-  logic                                   flit_q_last;
-  logic                                   flit_q_own;
-  logic        [     Lanes-1:0]           flit_q_lanes;
-  logic        [AddrW-SubW-1:0]           flit_q_sector;
-  logic        [     Lanes-1:0][SubW-1:0] work_offset;
-  lane_image_t                            gather_image;
+  // Hand the selected lanes to the gather stage
+  assign select_o = fire_flit;
+  assign select_buf_o = work;
+  assign select_lanes_o = join_lanes;
+  assign select_last_o = last_flit;
+  assign select_own_o = join_own;
+  assign select_addr_o = join_addr;
+  assign select_dest_o = join_dest;
+  assign select_cmd_o = work_cmd;
+  assign select_size_o = buf_size[work];
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      work_offset[lane] = buf_addr[work][lane][SubW-1:0];
+      select_offset_o[lane] = buf_addr[work][lane][SubW-1:0];
     end
   end
-
-  imd_req_gather #(
-      .req_flit_t(req_flit_t),
-      .Buffers   (Buffers)
-  ) u_gather (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .node_id_i      (node_id_i),
-      .cluster_i      (node_cfg_i.cluster),
-      .epoch_i        (epoch_i),
-      .select_i       (fire_flit),
-      .select_buf_i   (work),
-      .select_lanes_i (join_lanes),
-      .select_tag_i   (alloc_tag_i),
-      .select_last_i  (last_flit),
-      .select_own_i   (join_own),
-      .select_addr_i  (join_addr),
-      .select_dest_i  (join_dest),
-      .select_cmd_i   (work_cmd),
-      .select_size_i  (buf_size[work]),
-      .select_offset_i(work_offset),
-      .image_i        (gather_image),
-      .flit_valid_o   (flit_q_valid),
-      .flit_o         (flit_o),
-      .flit_own_o     (flit_q_own),
-      .flit_write_o   (flit_write_o),
-      .flit_dest_o    (flit_dest_o),
-      .gather_buf_o   (flit_q_buf),
-      .gather_last_o  (flit_q_last),
-      .gather_lanes_o (flit_q_lanes),
-      .gather_sector_o(flit_q_sector),
-      .note_o         (note_o),
-      .note_tag_o     (note_tag_o),
-      .note_offset_o  (note_offset_o)
-  );
-
-  assign flit_valid_o = flit_q_valid;
-  assign flit_own_o   = flit_q_own;
 
   // ---------------------------------------------------------------------------
   // Side port
@@ -441,20 +413,17 @@ module imd_req_coalesce
   // Lane images
   // ---------------------------------------------------------------------------
 
-  logic        [LaneBytes-1:0]      image_write;
-  logic        [LaneBytes-1:0][1:0] image_source;
-  lane_image_t                      image_in;
-  logic                             image_load;
-  logic        [LaneBytes-1:0]      image_positions;
+  logic [LaneBytes-1:0]      beat_positions;
+  logic [LaneBytes-1:0][1:0] image_source;
 
   // Find the positions a data beat fills, and the register byte each takes
   always_comb begin
     for (int position = 0; position < LaneBytes; position++) begin
       unique case (buf_layout[fill])
-        LayoutDouble: image_write[position] = (data_index == {1'b0, position[2]});
-        LayoutQuad: image_write[position] = (data_index == position[3:2]);
-        LayoutPair: image_write[position] = (data_index == {1'b0, position[3]});
-        default: image_write[position] = (data_index == 2'd0);
+        LayoutDouble: beat_positions[position] = (data_index == {1'b0, position[2]});
+        LayoutQuad: beat_positions[position] = (data_index == position[3:2]);
+        LayoutPair: beat_positions[position] = (data_index == {1'b0, position[3]});
+        default: beat_positions[position] = (data_index == 2'd0);
       endcase
       image_source[position] =
           ((buf_layout[fill] == LayoutWord) && (buf_size[fill] == 3'd0)) ? 2'd0 :
@@ -468,7 +437,7 @@ module imd_req_coalesce
     for (int lane = 0; lane < Lanes; lane++) begin
       in_addr[lane] = is_txbar(in_cmd.op) ? in_cmd.addr : issue_beat_i.data[32*lane+:AddrW];
       for (int position = 0; position < LaneBytes; position++) begin
-        image_in[lane][position] = command_beat ?
+        image_data_o[lane][position] = command_beat ?
             ((in_cmd.op == OpTxbarExpect) && !position[2] ? in_cmd.bytes[8*position[1:0]+:8] : 8'h00) :
             issue_beat_i.data[32*lane+8*image_source[position]+:8];
       end
@@ -476,23 +445,12 @@ module imd_req_coalesce
   end
 
   // Load a barrier command whole and a data beat at the positions it fills
-  assign image_load = (command_beat && is_txbar(
+  assign image_write_o = (command_beat && is_txbar(
       in_cmd.op
   )) || (data_beat && (buf_beats[fill] != 3'd4));
-  assign image_positions = command_beat ? '1 : image_write;
+  assign image_positions_o = command_beat ? '1 : beat_positions;
 
-  imd_req_image #(
-      .Buffers(Buffers)
-  ) u_image (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .write_i         (image_load),
-      .write_buf_i     (fill),
-      .write_position_i(image_positions),
-      .write_image_i   (image_in),
-      .read_buf_i      (flit_q_buf),
-      .read_image_o    (gather_image)
-  );
+  assign image_write_buf_o = fill;
 
   // ---------------------------------------------------------------------------
   // Buffer state
@@ -502,8 +460,8 @@ module imd_req_coalesce
 
   always_comb begin
     release_buf = '0;
-    if (flit_q_valid && flit_q_last) begin
-      release_buf[flit_q_buf] = 1'b1;
+    if (gather_valid_i && gather_last_i) begin
+      release_buf[gather_buf_i] = 1'b1;
     end
     if (fire_none || fire_side) begin
       release_buf[work] = 1'b1;
@@ -608,11 +566,11 @@ module imd_req_coalesce
 
   // Leave the launch fields to the target
   logic unused_launch;
-  assign unused_launch = ^{node_cfg_i.live, node_cfg_i.rank, node_cfg_i.warps};
+  assign unused_launch = ^{node_cfg_i.live, node_cfg_i.rank, node_cfg_i.warps, node_cfg_i.cluster};
 
-  assign own_pending_o = (buf_own != '0) || (flit_q_valid && flit_q_own);
+  assign own_pending_o = (buf_own != '0) || (gather_valid_i && gather_own_i);
   assign own_accept_o = command_beat && in_own;
-  assign idle_o = (buf_busy == '0) && !flit_q_valid && !side_q_valid;
+  assign idle_o = (buf_busy == '0) && !gather_valid_i && !side_q_valid;
 
 `ifndef SYNTHESIS
   issue_stable_a :
@@ -643,12 +601,12 @@ module imd_req_coalesce
   logic [Lanes-1:0] off_sector;
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      off_sector[lane] = flit_q_lanes[lane] &&
-          (buf_addr[flit_q_buf][lane][AddrW-1:SubW] != flit_q_sector);
+      off_sector[lane] = gather_lanes_i[lane] &&
+          (buf_addr[gather_buf_i][lane][AddrW-1:SubW] != gather_sector_i);
     end
   end
   flit_one_sector_a :
-  assert property (@(posedge clk) disable iff (!rst_n) flit_q_valid |-> off_sector == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) gather_valid_i |-> off_sector == '0);
   single_fire_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({step, fire_none, fire_side}));
   alloc_needs_tracker_a :

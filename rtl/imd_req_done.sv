@@ -1,5 +1,6 @@
 // Side completion merge
 
+(* keep_hierarchy *)
 module imd_req_done
   import imd_pkg::*;
   import imd_req_pkg::*;

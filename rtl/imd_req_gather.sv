@@ -1,5 +1,6 @@
 // Flit gather
 
+(* keep_hierarchy *)
 module imd_req_gather
   import imd_pkg::*;
   import imd_req_pkg::*;

@@ -1,5 +1,6 @@
 // Staging lane images
 
+(* keep_hierarchy *)
 module imd_req_image
   import imd_pkg::*;
   import imd_req_pkg::*;
@@ -14,14 +15,15 @@ module imd_req_image
     input  logic [  BufferW-1:0]                     write_buf_i,
     input  logic [LaneBytes-1:0]                     write_position_i,
     input  logic [    Lanes-1:0][LaneBytes-1:0][7:0] write_image_i,
-    // Buffer in the gather stage
-    input  logic [  BufferW-1:0]                     read_buf_i,
+    // Buffer of the flit selected this cycle, read in the gather stage
+    input  logic [  BufferW-1:0]                     select_buf_i,
     output logic [    Lanes-1:0][LaneBytes-1:0][7:0] read_image_o
 );
 
   typedef logic [Lanes-1:0][LaneBytes-1:0][7:0] lane_image_t;
 
   lane_image_t [Buffers-1:0] image;
+  logic        [BufferW-1:0] read_buf_q;
 
   // Write only the positions the beat fills
   // Each buffer decodes its own enable, so that every write has a constant index. A write at
@@ -38,7 +40,16 @@ module imd_req_image
     end
   end
 
-  assign read_image_o = image[read_buf_i];
+  // Keep a copy of the gather stage's buffer register, so the read comes from flops alone
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_buf_q <= '0;
+    end else begin
+      read_buf_q <= select_buf_i;
+    end
+  end
+
+  assign read_image_o = image[read_buf_q];
 
 `ifndef SYNTHESIS
   write_buf_in_range_a :

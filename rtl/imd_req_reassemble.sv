@@ -1,5 +1,6 @@
 // Response reassembly
 
+(* keep_hierarchy *)
 module imd_req_reassemble
   import imd_pkg::*;
 #(
@@ -268,7 +269,15 @@ module imd_req_reassemble
   assign take_side = can_load && side_done_valid_i && !take_walker && !lock_walker;
   assign side_done_ready_o = take_side;
   assign ctx_pop = take_walker && emit_last;
-  assign read_done_o = ctx_pop;
+
+  // Register the return of a load or atomic for the scope unit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_done_o <= 1'b0;
+    end else begin
+      read_done_o <= ctx_pop;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,5 +1,6 @@
 // Request send stage
 
+(* keep_hierarchy *)
 module imd_req_send
   import imd_pkg::*;
 #(

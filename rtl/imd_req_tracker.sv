@@ -1,5 +1,6 @@
 // Request trackers
 
+(* keep_hierarchy *)
 module imd_req_tracker
   import imd_pkg::*;
 #(

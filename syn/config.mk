@@ -45,6 +45,15 @@ UNIT_TOP_target_core := imd_target_core
 UNIT_TOP_target_merge := imd_target_merge
 UNIT_TOP_atomic := imd_atomic
 
+# Request agent parts for make pnr, each kept by synthesis inside the agent
+UNIT_TOP_req_coalesce := imd_req_coalesce
+UNIT_TOP_req_image := imd_req_image
+UNIT_TOP_req_gather := imd_req_gather
+UNIT_TOP_req_reassemble := imd_req_reassemble
+UNIT_TOP_req_tracker := imd_req_tracker
+UNIT_TOP_req_send := imd_req_send
+UNIT_TOP_req_done := imd_req_done
+
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT_TOP_$(SYNTH_UNIT))
 export DESIGN_NICKNAME = imd
@@ -104,6 +113,10 @@ UNIT_UTILIZATION_target_arb := 10
 UNIT_UTILIZATION_target_core := 10
 UNIT_UTILIZATION_target_merge := 4
 UNIT_UTILIZATION_atomic := 25
+UNIT_UTILIZATION_req_coalesce := 20
+UNIT_UTILIZATION_req_image := 10
+UNIT_UTILIZATION_req_gather := 14
+UNIT_UTILIZATION_req_done := 2
 
 # The target banks hold 32 bank macros of 20 by 167 um and 4,250 port bits. The macro placer
 # packed them with only the halos between them, which left no rows beside the macro pins for the

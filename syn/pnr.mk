@@ -1,17 +1,21 @@
 # Layout of the 4-SM, 64 KiB build
 
 PNR_WORK := $(BUILD)/pnr
-PNR_UNITS ?= cbar scope ctrl bulk txbar mcast req_router rsp_router $(PNR_TARGET_PARTS)
+PNR_UNITS ?= cbar scope ctrl bulk txbar mcast req_router rsp_router $(PNR_TARGET_PARTS) \
+  $(PNR_REQ_AGENT_PARTS)
 
 # The target is laid out as its kept submodules, the transaction barriers among them
 PNR_TARGET_PARTS := target_banks target_ingress target_flit_ordered target_flit_bulk \
   target_flit_own target_rsp_ordered target_rsp_own target_bulk target_arb target_core \
   target_merge atomic target_lrsp_slots target_lrsp_lanes
 
+# The request agent is laid out as its kept submodules, the lane images among them
+PNR_REQ_AGENT_PARTS := req_coalesce req_image req_gather req_reassemble req_tracker req_send \
+  req_done
+
 # Units past about 60,000 cells, which need more memory than one build machine has. They fail
 # make pnr until they are split into parts that are laid out alone.
-PNR_TOO_LARGE := req_agent target_warp
-PNR_CELLS_req_agent := 193,546
+PNR_TOO_LARGE := target_warp
 PNR_CELLS_target_warp := 101,746
 
 # Run the flow with one job, as make synth does
