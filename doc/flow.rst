@@ -271,11 +271,19 @@ from the same configuration and SDC: ``target_banks``,
 transaction barriers (``txbar``). The wrappers under ``syn/`` set the
 queue and entry types of the parts that need them.
 
+The request agent is laid out in the same way as the parts listed in
+``PNR_REQ_AGENT_PARTS``: ``req_coalesce`` (with the lane check),
+``req_image``, ``req_gather``, ``req_reassemble``, ``req_tracker``,
+``req_send`` and ``req_done``. Each is one module of the agent that
+carries the ``keep_hierarchy`` attribute and needs no wrapper, and the
+lane images are a part of their own because the coalescer with them is
+past 60,000 cells. The request agent document gives the cells, the
+slack and the ports of each part.
+
 A unit above about 60,000 cells needs more memory than a 24 GB build
 machine has. It must be laid out as its submodules,
 and ``make pnr`` fails on every unit listed in ``PNR_TOO_LARGE`` until it
-is split. These are the request agent, the target's warp head and the
-target's local response slots.
+is split. This is the target's warp head.
 
 Floorplan
 ---------
@@ -507,10 +515,38 @@ of the target's parts before placement.
      - 24,741
      - 84
      - Placed with the scripted macro strips, clock tree built with 2,146 hold buffers and globally routed without overflow with 753 more (``make pnr-rsp_router``). After global routing the flow reports +205 ps worst setup slack and +17 ps worst hold slack. Detailed routing was stopped twice by the out-of-memory killer of the shared build machine during its first pass, at 12.3 GB halfway through it and at 13.9 GB after 70% of it with 7,352 violations open
-   * - Request agent (``imd_req_agent``)
-     - 193,546
+   * - Request agent coalescer with the lane check (``imd_req_coalesce``)
+     - 50,816
+     - 0
+     - Not laid out
+   * - Request agent lane images (``imd_req_image``)
+     - 36,384
+     - 0
+     - Not laid out
+   * - Request agent gather stage (``imd_req_gather``)
+     - 28,062
+     - 0
+     - Not laid out
+   * - Request agent reassembler (``imd_req_reassemble``)
+     - 56,386
      - 11
-     - Past 60,000 cells. Its kept submodules are the coalescer with the lane images (66,082 cells of its own, past 60,000 alone), its address check (24,058) and gather stage (27,981), and the reassembler (54,665 of its own) with its context FIFO (2,811). The tracker and the rest of the agent hold 17,949. The lane images must be kept as a module of their own before the coalescer fits
+     - Not laid out
+   * - Request agent tracker (``imd_req_tracker``)
+     - 8,524
+     - 0
+     - Not laid out
+   * - Request agent send stage (``imd_req_send``)
+     - 12,618
+     - 0
+     - Not laid out
+   * - Request agent completion merge (``imd_req_done``)
+     - 3,696
+     - 0
+     - Not laid out
+   * - Request agent's own logic (issue skid register, copy count, in-flight counts, reports)
+     - 7,561
+     - 0
+     - Belongs to no part, so it is not laid out
 
 Stitched netlist
 ================

@@ -172,13 +172,11 @@ used at one row.
 
 The cut is made in the hierarchy instead. The lane images take 8,192 of
 the coalescer's 12,911 flip-flops, and with their write and buffer
-select they leave the coalescer for ``imd_req_image``. The assembly
-register and its beat select leave the reassembler for
-``imd_req_assembly``. A module is laid out as its own unit only if
-synthesis keeps it (``SYNTH_MINIMUM_KEEP_SIZE``), and ``make synth``
-kept neither of the two (next section). The aim is to keep the
-coalescer and bring the reassembler under the 60,000 cells that fit a
-layout run in 24 GB. Before the change the coalescer had 57,704 cells of
+select they leave the coalescer for ``imd_req_image``, which the agent
+instantiates beside the coalescer and which is laid out as a part of its
+own (see `Layout`_). The assembly register and its beat select leave the
+reassembler for ``imd_req_assembly``, which stays inside the
+reassembler's part. Before the change the coalescer had 57,704 cells of
 its own and the reassembler 65,452 (next section).
 
 The logic around the stores was reduced at the same time:
@@ -241,11 +239,7 @@ reassembler.
 
 The worst setup slack is +447 ps at the slow corner, from the
 coalescer's working state to the posted-failure status output. The
-reassembler is now under 60,000 cells. Synthesis did not keep
-``imd_req_image`` or ``imd_req_assembly`` as modules of their own, so
-the lane images sit in the coalescer, which is above 60,000 cells. To
-lay out the coalescer as a unit, ``imd_req_image`` must carry the
-``keep_hierarchy`` attribute, as the target's parts do. Before the
+reassembler is now under 60,000 cells. Before the
 stores moved, the agent mapped to 210,740 cells with +641 ps, the
 coalescer to 57,704 cells of its own, the gather stage to 43,314 and
 the reassembler to 65,452. The top-level tests (``make test-top``) pass
@@ -259,3 +253,140 @@ with 25,746 flip-flops and 45,056 RAM bits. The worst setup slack is
 every output meets the 375 ps of the constraints with at least that
 margin. The load latency is unchanged at 23 cycles at 2, 4 and 16 SMs
 (``make test-top``, ``latency``).
+
+With the parts of `Layout`_ kept as modules, ``make synth-req_agent``
+on the default build maps the agent to 205,021 cells with 24,755
+flip-flops and 45,056 RAM bits, and the worst setup slack stays at +245
+ps on ``err_o``. The uncontended 128-byte ``dsm.ld`` takes 27 cycles at
+4 SMs (``make test-top``, ``latency``), as before the parts were kept.
+
+Layout
+======
+
+The agent is too large to lay out whole, so ``make pnr`` lays it out as
+the seven parts below (``PNR_REQ_AGENT_PARTS`` in ``syn/pnr.mk``). Each
+part is one module that carries the ``keep_hierarchy`` attribute, so the
+netlist of the whole agent keeps it as well, and each is synthesized and
+laid out as its own top level from the configuration and SDC of every
+unit. No part needs a wrapper. The agent instantiates the lane images
+and the gather stage beside the coalescer, because the coalescer with
+both is past 60,000 cells, and the lane check stays inside the
+coalescer's part. The agent's own logic (the issue skid register, the
+copy count, the in-flight counts and the reports to the scope unit)
+belongs to no part and is not laid out, as for the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 11 11 10 30
+
+   * - Part
+     - Module
+     - Cells, 4 SMs
+     - Cells, 16 SMs
+     - Slack (ps)
+     - Worst setup path at 16 SMs
+   * - ``req_coalesce``
+     - ``imd_req_coalesce`` with ``imd_req_check``
+     - 50,816
+     - 50,940
+     - −753.4
+     - ``issue_beat_i`` to ``own_accept_o``
+   * - ``req_image``
+     - ``imd_req_image``
+     - 36,384
+     - 36,384
+     - +35.7
+     - read buffer register to ``read_image_o``
+   * - ``req_gather``
+     - ``imd_req_gather``
+     - 28,062
+     - 28,062
+     - −607.6
+     - flit register to ``flit_o``
+   * - ``req_reassemble``
+     - ``imd_req_reassemble`` with its queues and ``imd_req_assembly``
+     - 56,386
+     - 56,386
+     - −505.5
+     - ``side_done_valid_i`` to ``side_done_ready_o``
+   * - ``req_tracker``
+     - ``imd_req_tracker``
+     - 8,524
+     - 8,524
+     - −618.8
+     - ``rsp_flit_i`` to ``posted_err_next_o``
+   * - ``req_send``
+     - ``imd_req_send``
+     - 12,618
+     - 12,618
+     - −455.6
+     - ``push_dest_i`` to ``sent_o``
+   * - ``req_done``
+     - ``imd_req_done``
+     - 3,696
+     - 3,696
+     - −617.9
+     - ``done_valid_i`` to ``merged_o``
+
+The cells at 4 SMs come from ``make pnr-synth-<part>``, and the cells and
+slack at 16 SMs from ``make synth-<part>``, timed at the slow corner
+before placement. Cells exclude the 11 RAM macros of the reassembler.
+``make pnr-synth-req_agent`` maps the whole agent at 4 SMs to 205,660
+cells, of which the agent's own logic holds 7,561. Before the parts were
+kept it mapped to 193,546, and the difference comes from the kept
+hierarchy, across which synthesis does not optimize.
+
+Part boundaries
+---------------
+
+Only the lane images meet the unit boundary rule of ``syn/imd.sdc``.
+They select the buffer they read with their own copy of the gather
+stage's buffer register, which loads the coalescer's working buffer in
+every cycle as the gather stage's register does, so their outputs come
+from flops through one multiplexer. The reassembler registers its
+load-completion report to the scope unit itself, which the agent used to
+do. The other parts miss the rule on the outputs below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 36
+
+   * - Part
+     - Outputs later than 20% of the period
+     - Of those, reached from an input
+   * - ``req_coalesce``
+     - every output but ``side_valid_o``, ``side_cmd_o`` and
+       ``image_write_buf_o``
+     - ``issue_ready_o``, ``own_accept_o``, ``own_pending_o``,
+       ``idle_o``, ``alloc_o``, ``select_o``, ``walk_valid_o``,
+       ``ctx_valid_o``, ``local_err_valid_o`` and the three image write
+       outputs
+   * - ``req_gather``
+     - ``flit_o``
+     - ``flit_o`` (from ``image_i``)
+   * - ``req_reassemble``
+     - ``side_done_ready_o``, ``free_o``
+     - ``side_done_ready_o``
+   * - ``req_tracker``
+     - ``posted_err_next_o``, ``query_responded_o``
+     - both
+   * - ``req_send``
+     - ``sent_o``, ``sent_write_o``, ``sent_dest_o``, ``sent_flit_o``,
+       ``head_own_o``, ``head_dest_o``, ``drained_o``
+     - all but ``drained_o``
+   * - ``req_done``
+     - ``merged_valid_o``, ``merged_o``, ``pushed_o``
+     - all three
+
+These outputs carry the agent's handshakes between its parts within one
+cycle: the coalescer's selection into the gather stage, the tracker and
+the reassembler, the flit that passes an empty injection queue, the
+tracker query and the completion that bypasses an empty queue. Each
+needs a register, and with it a cycle on the load or completion path,
+before its part meets the rule. Inside every part the worst path from
+register to register has at least +919 ps (the coalescer). The ports
+were listed with an OpenSTA query of the netlists of ``make
+synth-<part>``, for outputs with negative slack and for paths from any
+input to any output, and no make target writes that list.
+
+No part has been laid out yet (``make pnr-<part>``).
