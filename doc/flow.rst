@@ -414,6 +414,14 @@ rows. TNS is the total negative setup slack in ps.
      - 0.0
      - 5,012
      - 25.7%
+   * - Request agent completion merge (``imd_req_done``)
+     - 0
+     - 5,266 of 5,266
+     - 0
+     - −111,693.6
+     - −74,574.5
+     - 22,960
+     - 2.8%
 
 Detailed routing takes most of the run time and the most memory. The
 times are the sums of the flow's stage times.
@@ -446,6 +454,18 @@ times are the sums of the flow's stage times.
      - 48 min
      - 36 min
      - 5.6 GB
+   * - Request agent completion merge (``make pnr-req_done``)
+     - 14 min
+     - 5 min
+     - 9.1 GB
+
+The completion merge of the request agent fails ``make pnr`` on setup
+slack alone, −659.9 ps at WC and −434.4 ps at BC, on the path from
+``done_valid_i`` to ``merged_o``. That path is the completion that
+bypasses an empty queue, an input-to-output path of the part (see the
+request agent document, Part boundaries). Its 3,696 cells sit at 2.8%
+utilization to give its 4,812 port bits enough die edge, and that die
+took 9.1 GB in detailed routing.
 
 The units below have no routed layout. Their cells come from the
 synthesis step of ``make pnr``, and the target document gives the slack
@@ -537,10 +557,6 @@ of the target's parts before placement.
      - Not laid out
    * - Request agent send stage (``imd_req_send``)
      - 12,618
-     - 0
-     - Not laid out
-   * - Request agent completion merge (``imd_req_done``)
-     - 3,696
      - 0
      - Not laid out
    * - Request agent's own logic (issue skid register, copy count, in-flight counts, reports)

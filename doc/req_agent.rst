@@ -389,4 +389,7 @@ were listed with an OpenSTA query of the netlists of ``make
 synth-<part>``, for outputs with negative slack and for paths from any
 input to any output, and no make target writes that list.
 
-No part has been laid out yet (``make pnr-<part>``).
+Only the completion merge has been laid out. ``make pnr-req_done``
+routes every net with no DRC violation and fails on setup slack alone,
+−659.9 ps at WC, on the path from ``done_valid_i`` to ``merged_o``. The
+other parts have not been laid out (``make pnr-<part>``).
