@@ -273,11 +273,19 @@ from the same configuration and SDC: ``target_banks``,
 transaction barriers (``txbar``). The wrappers under ``syn/`` set the
 queue and entry types of the parts that need them.
 
+The request agent is laid out in the same way as the parts listed in
+``PNR_REQ_AGENT_PARTS``: ``req_coalesce`` (with the lane check),
+``req_image``, ``req_gather``, ``req_reassemble``, ``req_tracker``,
+``req_send`` and ``req_done``. Each is one module of the agent that
+carries the ``keep_hierarchy`` attribute and needs no wrapper, and the
+lane images are a part of their own because the coalescer with them is
+past 60,000 cells. The request agent document gives the cells, the
+slack and the ports of each part.
+
 A unit above about 60,000 cells needs more memory than a 24 GB build
 machine has. It must be laid out as its submodules,
 and ``make pnr`` fails on every unit listed in ``PNR_TOO_LARGE`` until it
-is split. These are the request agent, the target's warp head and the
-target's local response slots.
+is split. This is the target's warp head.
 
 Floorplan
 ---------
@@ -408,6 +416,14 @@ rows. TNS is the total negative setup slack in ps.
      - 0.0
      - 5,012
      - 25.7%
+   * - Request agent completion merge (``imd_req_done``)
+     - 0
+     - 5,266 of 5,266
+     - 0
+     - −111,693.6
+     - −74,574.5
+     - 22,960
+     - 2.8%
 
 Detailed routing takes most of the run time and the most memory. The
 times are the sums of the flow's stage times.
@@ -440,6 +456,18 @@ times are the sums of the flow's stage times.
      - 48 min
      - 36 min
      - 5.6 GB
+   * - Request agent completion merge (``make pnr-req_done``)
+     - 14 min
+     - 5 min
+     - 9.1 GB
+
+The completion merge of the request agent fails ``make pnr`` on setup
+slack alone, −659.9 ps at WC and −434.4 ps at BC, on the path from
+``done_valid_i`` to ``merged_o``. That path is the completion that
+bypasses an empty queue, an input-to-output path of the part (see the
+request agent document, Part boundaries). Its 3,696 cells sit at 2.8%
+utilization to give its 4,812 port bits enough die edge, and that die
+took 9.1 GB in detailed routing.
 
 The units below have no routed layout. Their cells come from the
 synthesis step of ``make pnr``, and the target document gives the slack
@@ -509,10 +537,34 @@ of the target's parts before placement.
      - 24,741
      - 84
      - Routed clean at both corners with the scripted macro strips (see the layout table). Detailed routing peaks at 15.8 GB and the whole layout takes 53 minutes, so it must run alone on a 24 GB machine
-   * - Request agent (``imd_req_agent``)
-     - 193,546
+   * - Request agent coalescer with the lane check (``imd_req_coalesce``)
+     - 50,816
+     - 0
+     - Not laid out
+   * - Request agent lane images (``imd_req_image``)
+     - 36,384
+     - 0
+     - Not laid out
+   * - Request agent gather stage (``imd_req_gather``)
+     - 28,062
+     - 0
+     - Not laid out
+   * - Request agent reassembler (``imd_req_reassemble``)
+     - 56,386
      - 11
-     - Past 60,000 cells. Its kept submodules are the coalescer with the lane images (66,082 cells of its own, past 60,000 alone), its address check (24,058) and gather stage (27,981), and the reassembler (54,665 of its own) with its context FIFO (2,811). The tracker and the rest of the agent hold 17,949. The lane images must be kept as a module of their own before the coalescer fits
+     - Not laid out
+   * - Request agent tracker (``imd_req_tracker``)
+     - 8,524
+     - 0
+     - Not laid out
+   * - Request agent send stage (``imd_req_send``)
+     - 12,618
+     - 0
+     - Not laid out
+   * - Request agent's own logic (issue skid register, copy count, in-flight counts, reports)
+     - 7,561
+     - 0
+     - Belongs to no part, so it is not laid out
 
 Stitched netlist
 ================

@@ -1,7 +1,8 @@
 # Layout of the 4-SM, 64 KiB build
 
 PNR_WORK := $(BUILD)/pnr
-PNR_UNITS ?= cbar scope ctrl bulk txbar mcast req_router rsp_router $(PNR_TARGET_PARTS)
+PNR_UNITS ?= cbar scope ctrl bulk txbar mcast req_router rsp_router $(PNR_TARGET_PARTS) \
+  $(PNR_REQ_AGENT_PARTS)
 
 # The target is synthesized and laid out as its kept submodules. The transaction barriers are
 # one of them, named txbar.
@@ -10,10 +11,13 @@ TARGET_PARTS := target_banks target_ingress target_flit_ordered target_flit_bulk
   target_merge atomic target_lrsp_slots target_lrsp_lanes target_warp
 PNR_TARGET_PARTS = $(filter-out $(PNR_TOO_LARGE),$(TARGET_PARTS))
 
+# The request agent is laid out as its kept submodules, the lane images among them
+PNR_REQ_AGENT_PARTS := req_coalesce req_image req_gather req_reassemble req_tracker req_send \
+  req_done
+
 # Units past about 60,000 cells, which need more memory than one build machine has. They fail
 # make pnr until they are split into parts that are laid out alone.
-PNR_TOO_LARGE := req_agent target_warp
-PNR_CELLS_req_agent := 193,546
+PNR_TOO_LARGE := target_warp
 PNR_CELLS_target_warp := 101,746
 
 # Run the flow with one job, as make synth does
