@@ -194,71 +194,12 @@ The logic around the stores was reduced at the same time:
 Synthesis
 =========
 
-You can synthesize the agent alone with ``make synth-req_agent``. On
-the default build (16 SMs, 64 trackers) ``make synth`` gave the figures
-below. Cells are each module's own and exclude the RAM macros. The
-tracker is flattened into the agent and the walk queue into the
-reassembler.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Module
-     - Cells
-     - Flip-flops
-     - RAM bits
-   * - ``imd_req_agent`` with ``imd_req_tracker``
-     - 17,949
-     - 3,202
-     - 0
-   * - ``imd_req_coalesce`` with ``imd_req_image``
-     - 65,781
-     - 12,887
-     - 0
-   * - ``imd_req_check``
-     - 23,547
-     - 766
-     - 0
-   * - ``imd_req_gather``
-     - 28,392
-     - 257
-     - 0
-   * - ``imd_req_reassemble`` with ``imd_req_assembly``
-     - 53,673
-     - 5,574
-     - 24,576
-   * - Context queue (``imd_req_ram_fifo``)
-     - 2,811
-     - 566
-     - 20,480
-   * - Total
-     - 192,153
-     - 23,252
-     - 45,056
-
-The worst setup slack is +447 ps at the slow corner, from the
-coalescer's working state to the posted-failure status output. The
-reassembler is now under 60,000 cells. Before the
-stores moved, the agent mapped to 210,740 cells with +641 ps, the
-coalescer to 57,704 cells of its own, the gather stage to 43,314 and
-the reassembler to 65,452. The top-level tests (``make test-top``) pass
-on the 4-, 2- and 7-SM builds, and the uncontended 128-byte ``dsm.ld``
-still takes 23 cycles against the specification's 30 (``latency``).
-
-With every output registered as described in `Boundary`_, ``make
-synth-req_agent`` on the default build maps the agent to 204,852 cells
-with 25,746 flip-flops and 45,056 RAM bits. The worst setup slack is
-+245 ps, on an output of the error report register (``err_o``), and
-every output meets the 375 ps of the constraints with at least that
-margin. The load latency is unchanged at 23 cycles at 2, 4 and 16 SMs
-(``make test-top``, ``latency``).
-
-With the parts of `Layout`_ kept as modules, ``make synth-req_agent``
-on the default build maps the agent to 205,021 cells with 24,755
-flip-flops and 45,056 RAM bits, and the worst setup slack stays at +245
-ps on ``err_o``. The uncontended 128-byte ``dsm.ld`` takes 27 cycles at
-4 SMs (``make test-top``, ``latency``), as before the parts were kept.
+You can synthesize the agent alone with ``make synth-req_agent``. On the
+default build (16 SMs, 64 trackers) it maps to 205,021 cells with 24,755
+flip-flops and 45,056 RAM bits, with the parts of `Layout`_ kept as
+modules. The worst setup slack is +245 ps at the slow corner, on an
+output of the error report register (``err_o``), and every output of the
+agent meets the 375 ps of the constraints with at least that margin.
 
 Layout
 ======
