@@ -1131,13 +1131,15 @@ so a path that crosses modules (a head's bank request through the arbiter
 to a bank port, for example) is optimized in pieces. OpenSTA times the
 whole netlist, so its report covers those paths.
 
-The whole target of this design has not been synthesized yet
-(``make synth-target`` takes about an hour). Its parts were synthesized
-alone at the default build with ``make synth-UNIT``, where ``UNIT`` is the
-part's name in ``syn/config.mk``, and timed with the boundary budgets of
-``syn/imd.sdc``. Every part in the table drives its outputs from its own
-flops and has no path from an input to an output, except the warp head and
-the arbiter. Each part needs 190 ps of slack before placement.
+The whole target of this design has not been synthesized
+(``make synth-target`` takes more than an hour). ``make synth`` synthesizes
+its parts alone at the default build, as ``make synth-UNIT`` does, where
+``UNIT`` is the part's name in ``syn/config.mk``, and times each with the
+port budgets of ``syn/imd.sdc``, the grant loop split below included. The
+table is from one run of ``make synth``. Every part drives its outputs
+from its own flops and has no path from an input to an output, except the
+warp head and the arbiter. Each part needs 190 ps of slack before
+placement.
 
 .. list-table::
    :header-rows: 1
@@ -1153,31 +1155,31 @@ the arbiter. Each part needs 190 ps of slack before placement.
      - a bank macro's read data to ``rdata_o``
    * - ``target_core``
      - 12,052
-     - +251.0
-     - the register of the entering operation to ``enter_stage_o``
+     - -34.1
+     - ``plain_grant_i`` to a bank port register
    * - ``target_ingress``
      - 44,010
      - +203.2
      - the accept register to ``own_ready_o``
    * - ``target_flit_ordered``
-     - 8,334
-     - +243.9
-     - ``queue_flit_i`` through the word sort into the operation offer register
+     - 8,335
+     - -364.2
+     - ``op_grant_i`` through the next operation to the operation offer register
    * - ``target_flit_bulk``
      - 8,386
-     - +245.4
-     - the flit's source register to ``source_o``
+     - -505.3
+     - ``op_grant_i`` to the operation offer register
    * - ``target_flit_own``
-     - 8,334
-     - +243.9
-     - ``queue_flit_i`` through the word sort into the operation offer register
+     - 8,335
+     - -364.2
+     - ``op_grant_i`` through the next operation to the operation offer register
    * - ``target_rsp_ordered``
-     - 13,991
-     - +234.4
-     - the slot ring's count to ``empty_o``
+     - 24,105
+     - +199.0
+     - the slot ring's drain flag to ``rsp_valid_o``
    * - ``target_rsp_own``
-     - 14,339
-     - +234.4
+     - 25,849
+     - +202.4
      - the slot ring's count to ``empty_o``
    * - ``target_bulk``
      - 3,016
@@ -1201,12 +1203,12 @@ the arbiter. Each part needs 190 ps of slack before placement.
      - the correct stage's valid to ``correct_stage_o``
    * - ``txbar``
      - 9,537
-     - +207.2
-     - the completion beat's status to ``done_o``
+     - +7.3
+     - the head's phase register to ``op_o``, an offer due by 7 %
    * - ``target_warp``
-     - 131,374
-     - -983.6
-     - ``req_i`` through the load decode to ``load_wait_o``
+     - 132,838
+     - -1,399.0
+     - ``plain_grant_i`` through the retirement to ``retire_o``
    * - ``target_arb``
      - 9,704
      - +80.5
@@ -1288,7 +1290,7 @@ heads miss by more, as the table below shows.
      - -34.1
    * - ``target_flit_ordered``, ``target_flit_own``
      - ``op_grant_i`` through the next operation to an offer register
-     - -389.5
+     - -364.2
    * - ``target_flit_bulk``
      - ``op_grant_i`` to the operation offer register
      - -505.3
@@ -1296,8 +1298,11 @@ heads miss by more, as the table below shows.
      - the head's phase register to ``op_o``, due by 7 %
      - +7.3
 
-The rows are from ``make synth-UNIT`` of each part at the default build
-with this split. The warp head was not timed under it. The loop needs about 2.2 ns: 131 ps for the offer, a
+The rows are from ``make synth`` at the default build with this split.
+The warp head takes its grants from 73 % as well, and its retirement,
+which it decides from them, leaves at ``retire_o`` 1,399 ps late; its
+path from ``req_i`` through the load decode to ``load_wait_o`` also
+remains. The loop needs about 2.2 ns: 131 ps for the offer, a
 tenth of the period of wires at each crossing, 782 ps in the arbiter and
 up to 896 ps in a flit head, setup included. No split of 1.875 ns gives
 every part its logic, and this is the second attempt at the structure, so

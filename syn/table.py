@@ -107,9 +107,9 @@ def main():
     work = Path(sys.argv[1])
     units = sys.argv[2:]
     print("make synth, ASAP7 slow corner, 1.875 ns clock, data pins only")
-    print(f"| {'Unit':<12} | {'Instances':>9} | {'Cells':>9} | {'Flops':>7} | {'RAM bits':>9} "
+    print(f"| {'Unit':<19} | {'Instances':>9} | {'Cells':>9} | {'Flops':>7} | {'RAM bits':>9} "
           f"| {'Slack (ps)':>10} | Worst setup path |")
-    print(f"|{'-' * 14}|{'-' * 11}|{'-' * 11}|{'-' * 9}|{'-' * 11}|{'-' * 12}|---|")
+    print(f"|{'-' * 21}|{'-' * 11}|{'-' * 11}|{'-' * 9}|{'-' * 11}|{'-' * 12}|---|")
     sums = [0, 0, 0]
     for unit in units:
         reports = work / "reports" / "asap7" / "imd" / unit
@@ -134,9 +134,9 @@ def main():
             count = PART_INSTANCES.get(unit, SMS)
         for index, value in enumerate((total - macros, flops, ram_bits)):
             sums[index] += count * value
-        print(f"| {unit:<12} | {count if count else 'inside':>9} | {total - macros:>9,} | {flops:>7,} "
+        print(f"| {unit:<19} | {count if count else 'inside':>9} | {total - macros:>9,} | {flops:>7,} "
               f"| {ram_bits:>9,} | {slack:>10.1f} | {start} to {end} |")
-    print(f"| {'block':<12} | {'':>9} | {sums[0]:>9,} | {sums[1]:>7,} | {sums[2]:>9,} | {'':>10} "
+    print(f"| {'block':<19} | {'':>9} | {sums[0]:>9,} | {sums[1]:>7,} | {sums[2]:>9,} | {'':>10} "
           f"| units listed, each times its instances |")
 
 
