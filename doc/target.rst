@@ -1300,9 +1300,9 @@ heads miss by more, as the table below shows.
 
 The rows are from ``make synth`` at the default build with this split.
 The warp head takes its grants from 73 % as well, and its retirement,
-which it decides from them, leaves at ``retire_o`` 1,399 ps late; its
-path from ``req_i`` through the load decode to ``load_wait_o`` also
-remains. The loop needs about 2.2 ns: 131 ps for the offer, a
+which it decides from them, misses the output budget at ``retire_o``
+by 1,399 ps. Its path from ``req_i`` through the load decode to
+``load_wait_o`` also remains. The loop needs about 2.2 ns: 131 ps for the offer, a
 tenth of the period of wires at each crossing, 782 ps in the arbiter and
 up to 896 ps in a flit head, setup included. No split of 1.875 ns gives
 every part its logic, and this is the second attempt at the structure, so
