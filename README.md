@@ -99,13 +99,13 @@ Figures from `make ci` unless another target is named.
 | Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) of an earlier RTL | `make gate-test`, `make gate-test-units` |
 | Cluster barrier alone, last arrival to release, 16 SMs | 12-cycle budget | 2 cycles | `make test-cbar` |
 
-Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%). Cells exclude RAM macros. Every unit needs 190 ps of slack. Each figure is from one run of its make target. The target's warp head and arbiter, and the response router, were synthesized before their last change, so their figures are of the version before it.
+Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%, except the target's bank grant loop, whose split the target document gives). Cells exclude RAM macros. Every unit needs 190 ps of slack. Each figure is from one run of its make target. The target's warp head and the response router were synthesized before their last change, so their figures are of the version before it.
 
 | Unit | Instances | Cells | Worst setup slack | Make target |
 |---|---|---|---|---|
 | Request agent | 16 | 204,852 | +245.1 ps | `make synth-req_agent` |
 | Target: warp head | 16 | 131,374 | −983.6 ps | `make synth-target_warp` |
-| Target: arbiter | 16 | 4,929 | −1,705.4 ps | `make synth-target_arb` |
+| Target: arbiter (grant loop split of the target document) | 16 | 9,704 | +80.5 ps | `make synth-target_arb` |
 | Target: bank macros and read decode | 16 | 17,878 | +157.0 ps, the macro's own read data | `make synth-target_banks` |
 | Target: bank ports, scrub queue and error report | 16 | 12,052 | +251.0 ps | `make synth-target_core` |
 | Target: ordered flit head | 16 | 8,334 | +243.9 ps | `make synth-target_flit_ordered` |
@@ -135,7 +135,7 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast
 
 Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing. No test fails today.
 
-- The target misses 533 MHz. With the bank path in offer, grant and bank stages its arbiter and warp head miss by up to 1,705 ps (`make synth-target_arb`): the grant stage still picks the atomic operation and runs the per-bank grant chain in one cycle, and the warp head has paths from an input to an output. The other parts drive their outputs from flops, and the bank macros' read data, which the atomic pipeline takes straight from the macros, ends 157 ps inside the output budget (`make synth-target_banks`), short of 190 ps by the macro's own 218 ps clock-to-output time. The target document gives each part. The whole target has not been synthesized (`make synth-target`).
+- The target misses 533 MHz. With the bank path in offer, grant and bank stages, the arbiter meets its share of the grant loop with 80 ps before placement, short of the 190 ps margin (`make synth-target_arb`), and the flit heads miss theirs by 364 ps from the grants and 326 ps at their offers. The warp head, flit heads and read decode also have paths from an input to an output or late outputs, and the target document gives each part. The whole target has not been synthesized (`make synth-target`).
 - The request router has +112.7 ps (`make synth-req_router`), short of 190 ps after two attempts, on the path from a multicast stage's registers through the allocation and the fork into the stage's age register.
 - The control unit (+164.7 ps, the ECC injection outputs) is short of 190 ps.
 - One gate of glue is left between units: the request agent's own-rank hold closes the local port and the bulk engine's reads in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (the interface document lists the glue). The stitched netlist has not been timed with glue that the flow has buffered, and `make budgets` has not been run on the present RTL.
