@@ -2507,9 +2507,14 @@ task automatic sector_matches(int sector, bit [FlitBits-1:0] data, output int hi
   end
 endtask
 
+// Count the flits that leave a channel queue when some of its PoolOffers flits get a slot
+function automatic int held_ahead(int granted);
+  return (granted < PoolOffers) ? granted + 1 : granted;
+endfunction
+
 // One pool full and the others with room, or one pool one below full and the others full. The
-// round starts from an idle target and fills the merge queue first, so that every later response
-// stays in its pool. A store offered on a head reaches the banks only once its head has reserved
+// round starts from an idle target, uses up the response credits and fills the merge queue first,
+// so that every later response stays in its pool. A store offered on a head reaches the banks only once its head has reserved
 // a slot, so the banks show after the hold which heads went ahead.
 task automatic pools_uneven_round(int round, int special, bit special_full);
   int                fill             [Pools];
@@ -2550,8 +2555,8 @@ task automatic pools_uneven_round(int round, int special, bit special_full);
   warps = 0;
   copies = 0;
 
-  // Fill the merge queue with ordered responses
-  for (int index = 0; index < MergeDepth; index++) begin
+  // Use up the response credits and fill the merge queue with ordered responses
+  for (int index = 0; index < MergeDepth + int'(RouterInDepth) - rsp_credits_held; index++) begin
     load(StreamOrdered, remote_source(), region_sector(OrderedBase), '1);
   end
   repeat (40) @(negedge clk);
@@ -2682,12 +2687,16 @@ task automatic pools_uneven_round(int round, int special, bit special_full);
       end
     end
   end
-  if (flits_credited[ChannelOrdered] - credited_before[ChannelOrdered] != done[PoolOrdered]) begin
+  // A flit head holds one flit beside the one it serves, so a flit that waits for its slot lets
+  // one more leave the queue
+  if (flits_credited[ChannelOrdered] - credited_before[ChannelOrdered]
+      != held_ahead(done[PoolOrdered])) begin
     fail($sformatf("round %0d: %0d ordered flits left their queue, %0d slots were free", round,
                    flits_credited[ChannelOrdered] - credited_before[ChannelOrdered],
                    done[PoolOrdered]));
   end
-  if (flits_credited[ChannelBulk] - credited_before[ChannelBulk] != done[PoolAck]) begin
+  if (flits_credited[ChannelBulk] - credited_before[ChannelBulk]
+      != held_ahead(done[PoolAck])) begin
     fail($sformatf("round %0d: %0d bulk flits left their queue, %0d acknowledgments were free",
                    round, flits_credited[ChannelBulk] - credited_before[ChannelBulk],
                    done[PoolAck]));
