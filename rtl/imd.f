@@ -38,6 +38,8 @@ rtl/imd_target_bulk.sv
 rtl/imd_target_flit.sv
 rtl/imd_target_warp_load.sv
 rtl/imd_target_warp_bank.sv
+rtl/imd_target_warp_picks.sv
+rtl/imd_target_warp_head.sv
 rtl/imd_target_warp.sv
 rtl/imd_slot_ring.sv
 rtl/imd_target_lrsp_slots.sv

@@ -99,6 +99,7 @@ module imd_target
   local_entry_t                                                        local_head;
   logic                                                                local_pop;
   logic                                                                local_free;
+  logic                                                                others_free;
   logic                                                                own_queue_valid;
   logic                                                                own_peek;
   logic                                                                warp_load;
@@ -138,6 +139,10 @@ module imd_target
   logic         [          RspSources-1:0]                             flit_demand;
 
   // Local warp head
+  logic                                                                warp_ready;
+  logic                                                                warp_alloc;
+  logic         [               SlotW-1:0]                             warp_alloc_slot;
+  logic                                                                warp_alloc_write;
   logic         [               Lanes-1:0]                             warp_range;
   logic         [               Lanes-1:0]                             warp_wait;
   logic         [               Lanes-1:0][      LaneW-1:0]            warp_leader;
@@ -152,7 +157,6 @@ module imd_target
   logic         [               Lanes-1:0]                             warp_read_lanes;
   logic         [               Lanes-1:0][      BankW-1:0]            warp_lane_banks;
   logic         [               SlotW-1:0]                             warp_read_slot;
-  logic                                                                warp_retire;
   logic                                                                warp_written;
   logic         [               SlotW-1:0]                             warp_written_slot;
   err_event_t                                                          warp_reject;
@@ -268,13 +272,14 @@ module imd_target
       .empty_o         (ingress_empty)
   );
 
-  // One local entry is served at a time, in order
-  assign local_free = (!flit_busy[OwnQueue] || flit_retire[OwnQueue]) && (!warp_busy || warp_retire)
-                      && (!wait_busy || wait_retire);
+  // One local entry is served at a time, in order. Warps follow each other through the warp
+  // head's decode register, and an entry after a warp starts once the warp head is empty.
+  assign others_free = (!flit_busy[OwnQueue] || flit_retire[OwnQueue]) && (!wait_busy || wait_retire);
+  assign local_free = others_free && !warp_busy;
   assign own_peek = init_done && local_valid && local_head.kind == LocalFlit;
   assign own_queue_valid = own_peek && local_free;
-  assign warp_load = init_done && local_valid && local_head.kind == LocalWarp && local_free
-                     && lrsp_ready;
+  assign warp_load = init_done && local_valid && local_head.kind == LocalWarp && others_free
+                     && warp_ready;
   assign wait_load = init_done && local_valid && local_head.kind == LocalWait && local_free;
   assign local_pop = flit_pop[OwnQueue] || warp_load || wait_load;
 
@@ -408,12 +413,17 @@ module imd_target
       .clk(clk),
       .rst_n(rst_n),
       .node_id_i(node_id_i),
-      .load_i(warp_load),
+      .ready_o(warp_ready),
+      .push_i(warp_load),
       .req_i(lmem_req_t'(local_head.payload[$bits(lmem_req_t)-1:0])),
-      .slot_index_i(lrsp_slot),
-      .load_range_o(warp_range),
-      .load_wait_o(warp_wait),
-      .load_leader_o(warp_leader),
+      .alloc_o(warp_alloc),
+      .alloc_slot_o(warp_alloc_slot),
+      .alloc_write_o(warp_alloc_write),
+      .alloc_range_o(warp_range),
+      .alloc_wait_o(warp_wait),
+      .alloc_leader_o(warp_leader),
+      .rsp_valid_i(lmem_rsp_valid_o),
+      .rsp_ready_i(lmem_rsp_ready_i),
       .plain_banks_o(warp_banks),
       .rows_o(warp_rows),
       .plain_write_o(warp_write),
@@ -430,7 +440,6 @@ module imd_target
       .read_lanes_o(warp_read_lanes),
       .lane_banks_o(warp_lane_banks),
       .read_slot_o(warp_read_slot),
-      .retire_o(warp_retire),
       .written_o(warp_written),
       .written_slot_o(warp_written_slot),
       .reject_o(warp_reject),
@@ -446,8 +455,8 @@ module imd_target
       .rst_n(rst_n),
       .ready_o(lrsp_ready),
       .alloc_slot_o(lrsp_slot),
-      .alloc_i(warp_load),
-      .alloc_write_i(local_head.payload[$bits(lmem_req_t)-1]),
+      .alloc_i(warp_alloc),
+      .alloc_write_i(warp_alloc_write),
       .alloc_range_i(warp_range),
       .alloc_wait_i(warp_wait),
       .alloc_leader_i(warp_leader),
@@ -702,7 +711,8 @@ module imd_target
   );
 
   // The bulk head has no response slot, only the bulk head retires copies, a second faulty word
-  // is counted before the event is chosen, and the atomic pipeline counts its own corrections
+  // is counted before the event is chosen, the atomic pipeline counts its own corrections, and
+  // the warp head keeps its own count of local response slots
   logic unused_queue_outputs;
   assign unused_queue_outputs = ^{flit_slot_head[BulkQueue], flit_read_valid[BulkQueue],
                                   flit_read_words[BulkQueue], flit_group[BulkQueue],
@@ -711,7 +721,8 @@ module imd_target
                                   flit_source[OwnQueue], flit_pending_ops[OrderedQueue],
                                   flit_pending_ops[OwnQueue], node_cfg_i.rank, node_cfg_i.size,
                                   node_cfg_i.warps, node_cfg_i.rank_map, flit_read_slot[BulkQueue],
-                                  flit_written[OrderedQueue], flit_written[OwnQueue], bank_corrected};
+                                  flit_written[OrderedQueue], flit_written[OwnQueue], bank_corrected,
+                                  lrsp_ready, lrsp_slot};
 
   assign idle_o = init_done && ingress_empty
                   && flit_busy == '0 && !warp_busy && source_empty == '1 && lrsp_empty
@@ -746,6 +757,9 @@ module imd_target
                      wb_banks[bank] && init_done |-> bank_write[bank]
                                                      && bank_row[bank] == RowW'(wb_pair >> (BankW - 1)));
   end
+  local_slot_reserved_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   warp_alloc |-> lrsp_ready && lrsp_slot == warp_alloc_slot);
   response_slot_reserved_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    flit_pop[OrderedQueue] |-> flit_slot_ready[OrderedQueue]);

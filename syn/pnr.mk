@@ -6,13 +6,13 @@ PNR_UNITS ?= cbar scope ctrl bulk txbar mcast req_router rsp_router $(PNR_TARGET
 # The target is laid out as its kept submodules, the transaction barriers among them
 PNR_TARGET_PARTS := target_banks target_ingress target_flit_ordered target_flit_bulk \
   target_flit_own target_rsp_ordered target_rsp_own target_bulk target_arb target_core \
-  target_merge atomic target_lrsp_slots target_lrsp_lanes
+  target_merge atomic target_lrsp_slots target_lrsp_lanes target_warp_load target_warp_head \
+  target_warp_picks
 
 # Units past about 60,000 cells, which need more memory than one build machine has. They fail
 # make pnr until they are split into parts that are laid out alone.
-PNR_TOO_LARGE := req_agent target_warp
+PNR_TOO_LARGE := req_agent
 PNR_CELLS_req_agent := 193,546
-PNR_CELLS_target_warp := 101,746
 
 # Run the flow with one job, as make synth does
 PNR_FLOW = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \

@@ -424,6 +424,9 @@ module imd_target_tb;
   int     pair_withheld_cycles;
   int     bulk_partial_cycles;
   int     lane0_grant_cycle;
+  int     warp_retires;
+  int     warp_retire_first;
+  int     warp_retire_last;
   int     watch_word;
   int     watch_writes;
 
@@ -437,7 +440,7 @@ module imd_target_tb;
       if ((dut.u_arb.op_valid_i & ~dut.u_arb.eligible) != '0) begin
         fp_hold_cycles++;
       end
-      if ((dut.u_warp.held & dut.u_warp.pending) != '0
+      if ((dut.u_warp.g_half[0].u_picks.held & dut.u_warp.u_head.pending) != '0
           || (dut.g_flit[0].u_head.held_words & dut.g_flit[0].u_head.head_plain) != '0
           || (dut.g_flit[2].u_head.held_words & dut.g_flit[2].u_head.head_plain) != '0) begin
         plain_hold_cycles++;
@@ -461,8 +464,15 @@ module imd_target_tb;
       if (dut.g_flit[1].u_head.granted_words != '0 && dut.g_flit[1].u_head.plain_next != '0) begin
         bulk_partial_cycles++;
       end
-      if (dut.u_warp.head_valid && dut.u_warp.granted[0]) begin
+      if (dut.u_warp.u_head.head_valid && dut.u_warp.u_head.granted[0]) begin
         lane0_grant_cycle = cycle;
+      end
+      if (dut.warp_written) begin
+        if (warp_retires == 0) begin
+          warp_retire_first = cycle;
+        end
+        warp_retire_last = cycle;
+        warp_retires++;
       end
       if (watch_word >= 0 && dut.bank_req[watch_word%Banks] && dut.bank_write[watch_word%Banks]
           && int'(dut.bank_row[watch_word%Banks]) == watch_word / Banks) begin
@@ -478,6 +488,9 @@ module imd_target_tb;
     pair_withheld_cycles = 0;
     bulk_partial_cycles = 0;
     lane0_grant_cycle = -1;
+    warp_retires = 0;
+    warp_retire_first = -1;
+    warp_retire_last = -1;
     watch_word = -1;
     watch_writes = 0;
   endfunction

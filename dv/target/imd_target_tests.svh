@@ -2708,6 +2708,37 @@ task automatic test_pipe_write_back_bank();
   end_test();
 endtask
 
+// Back-to-back local warps of one wave, reads and then writes, retire one per cycle
+task automatic test_warp_rate();
+  localparam int Warps = 16;
+  bit [Lanes-1:0][WordOffsetW-1:0] words;
+  bit [Lanes-1:0]                  active;
+  int                              span;
+  begin_test("warp_rate");
+  start_traffic();
+  drain();
+  for (int write = 1; write >= 0; write--) begin
+    clear_probes();
+    for (int index = 0; index < Warps; index++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        words[lane]  = WordOffsetW'(LocalBase * FlitWords + Banks * (index + 1) + lane % Banks);
+        active[lane] = lane < Banks;
+      end
+      local_warp(1'(write), active, words, {Lanes{4'hf}}, {Lanes{$urandom()}});
+    end
+    drain();
+    span = warp_retire_last - warp_retire_first + 1;
+    $display("  %0d %0s warps of one wave retired in %0d cycles", warp_retires,
+             write ? "write" : "read", span);
+    if (warp_retires != Warps) begin
+      fail($sformatf("%0d warps retired, expected %0d", warp_retires, Warps));
+    end else if (span != Warps) begin
+      fail($sformatf("%0d warps of one wave took %0d cycles, expected one each", Warps, span));
+    end
+  end
+  end_test();
+endtask
+
 // One process per test, run in list order, so that the tests do not all inline into one
 // function of the C++ model, which took the compiler most of an hour
 `define IMD_TARGET_TEST(index, name) \
@@ -2762,5 +2793,6 @@ endtask
 `IMD_TARGET_TEST(35, test_pipe_pools_full)
 `IMD_TARGET_TEST(36, test_pipe_warp_partial)
 `IMD_TARGET_TEST(37, test_pipe_write_back_bank)
+`IMD_TARGET_TEST(38, test_warp_rate)
 
-localparam int TargetTests = 38;
+localparam int TargetTests = 39;

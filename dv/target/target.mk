@@ -5,6 +5,7 @@ TARGET_RTL := rtl/imd_pkg.sv rtl/imd_fp_pkg.sv rtl/imd_target_pkg.sv rtl/imd_fif
   rtl/imd_sram_1rw.sv rtl/imd_secded_enc.sv rtl/imd_secded_dec.sv rtl/imd_amo_int.sv \
   rtl/imd_fp_align.sv rtl/imd_fp_sum.sv rtl/imd_fp_round.sv rtl/imd_atomic.sv \
   rtl/imd_target_flit.sv rtl/imd_target_warp_load.sv rtl/imd_target_warp_bank.sv \
+  rtl/imd_target_warp_picks.sv rtl/imd_target_warp_head.sv \
   rtl/imd_target_warp.sv rtl/imd_slot_ring.sv rtl/imd_target_rsp.sv \
   rtl/imd_target_lrsp_slots.sv rtl/imd_target_lrsp_lanes.sv \
   rtl/imd_target_lrsp.sv rtl/imd_txbar.sv \
