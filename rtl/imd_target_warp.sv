@@ -15,9 +15,8 @@ module imd_target_warp
     localparam int unsigned OpSources = 5,
     localparam int unsigned Holders = OpSources + 4,
     localparam int unsigned Entries = 2,
-    localparam int unsigned EntryW = $clog2(Entries),
-    localparam int unsigned Halves = 2,
-    localparam int unsigned HalfBanks = Banks / Halves
+    localparam int unsigned OfferParts = 4,
+    localparam int unsigned PartBanks = Banks / OfferParts
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -79,8 +78,6 @@ module imd_target_warp
   logic    [  Lanes-1:0]                                   partial;
   logic    [  Lanes-1:0][WordOffsetW-1:0]                  head_word;
   logic    [  Lanes-1:0][      CodeW-1:0]                  head_code;
-  logic                                                    next_valid;
-  logic    [ EntryW-1:0]                                   read_ptr;
   logic    [  Lanes-1:0]                                   merge_lane;
 
   // Offer registers of every bank
@@ -144,8 +141,6 @@ module imd_target_warp
       .partial_o(partial),
       .head_word_o(head_word),
       .head_code_o(head_code),
-      .next_valid_o(next_valid),
-      .read_ptr_o(read_ptr),
       .merge_lane_o(merge_lane),
       .offer_lane_i(offer_lane),
       .plain_grant_i(plain_grant_i),
@@ -171,13 +166,13 @@ module imd_target_warp
     end
   end
 
-  // Bank offers, half of the banks in each part
-  for (genvar half = 0; half < Halves; half++) begin : g_half
+  // Bank offers, a quarter of the banks in each part
+  for (genvar part = 0; part < OfferParts; part++) begin : g_part
     imd_target_warp_picks #(
         .Cfg(Cfg),
         .Entries(Entries),
-        .FirstBank(half * HalfBanks),
-        .PickBanks(HalfBanks)
+        .FirstBank(part * PartBanks),
+        .PickBanks(PartBanks)
     ) u_picks (
         .clk(clk),
         .rst_n(rst_n),
@@ -187,8 +182,7 @@ module imd_target_warp
         .partial_i(partial),
         .head_word_i(head_word),
         .head_code_i(head_code),
-        .next_valid_i(next_valid),
-        .read_ptr_i(read_ptr),
+        .push_i(push_i),
         .entry_write_i(entry_write),
         .entry_pending_i(entry_pending),
         .entry_partial_i(entry_partial),
@@ -199,10 +193,10 @@ module imd_target_warp
         .merge_lane_i(merge_lane),
         .op_grant_i(op_grant_i),
         .holders_i(holders),
-        .offer_valid_o(offer_valid[half*HalfBanks+:HalfBanks]),
-        .offer_lane_o(offer_lane[half*HalfBanks+:HalfBanks]),
-        .offer_row_o(offer_row[half*HalfBanks+:HalfBanks]),
-        .offer_code_o(offer_code[half*HalfBanks+:HalfBanks])
+        .offer_valid_o(offer_valid[part*PartBanks+:PartBanks]),
+        .offer_lane_o(offer_lane[part*PartBanks+:PartBanks]),
+        .offer_row_o(offer_row[part*PartBanks+:PartBanks]),
+        .offer_code_o(offer_code[part*PartBanks+:PartBanks])
     );
   end
 
@@ -228,6 +222,12 @@ module imd_target_warp
   assert property (@(posedge clk) disable iff (!rst_n) offered_twice == '0);
   alloc_follows_push_a :
   assert property (@(posedge clk) disable iff (!rst_n) push_i |=> alloc_o);
+  for (genvar part = 0; part < OfferParts; part++) begin : g_order_checks
+    same_decode_order_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     g_part[part].u_picks.read_ptr == u_head.read_ptr
+                     && g_part[part].u_picks.next_valid == u_head.next_valid);
+  end
 `endif
 
 endmodule

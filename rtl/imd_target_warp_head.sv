@@ -41,8 +41,6 @@ module imd_target_warp_head
     output logic    [  Lanes-1:0]                                   partial_o,
     output logic    [  Lanes-1:0][WordOffsetW-1:0]                  head_word_o,
     output logic    [  Lanes-1:0][      CodeW-1:0]                  head_code_o,
-    output logic                                                    next_valid_o,
-    output logic    [ EntryW-1:0]                                   read_ptr_o,
     output logic    [  Lanes-1:0]                                   merge_lane_o,
     // Plain lanes offered by the bank picks, and their grants
     input  logic    [  Banks-1:0][      Lanes-1:0]                  offer_lane_i,
@@ -69,6 +67,7 @@ module imd_target_warp_head
   logic   [ CountW-1:0]                  count;
   logic   [ CountW-1:0]                  count_next;
   logic   [ EntryW-1:0]                  read_ptr;
+  logic   [ EntryW-1:0]                  read_ptr_next;
   logic   [CreditW-1:0]                  credits;
   logic   [CreditW-1:0]                  credits_next;
   logic   [ EntryW-1:0]                  write_ptr;
@@ -144,9 +143,15 @@ module imd_target_warp_head
   // Count the decoded warps and the free local response slots
   assign release_slot = rsp_valid_i && rsp_ready_i;
   assign count_next = count + CountW'(push_i) - CountW'(take);
+  always_comb begin
+    read_ptr_next = read_ptr;
+    if (take) begin
+      read_ptr_next = (read_ptr == EntryW'(Entries - 1)) ? '0 : read_ptr + 1'b1;
+    end
+  end
   assign credits_next = credits - CreditW'(push_i) + CreditW'(release_slot);
 
-  // Registered ready: room for one more warp and one more response slot after this cycle
+  // Count warps and slot credits, and register the ready for one more warp and one more slot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count      <= '0;
@@ -159,13 +164,11 @@ module imd_target_warp_head
       busy_o     <= 1'b0;
     end else begin
       count      <= count_next;
+      read_ptr   <= read_ptr_next;
       next_valid <= count_next != '0;
       credits    <= credits_next;
       ready_o    <= count_next < CountW'(Entries) && credits_next != '0;
       busy_o     <= count_next != '0 || take || (head_valid && !retire);
-      if (take) begin
-        read_ptr <= (read_ptr == EntryW'(Entries - 1)) ? '0 : read_ptr + 1'b1;
-      end
       if (push_i) begin
         write_ptr <= (write_ptr == EntryW'(Entries - 1)) ? '0 : write_ptr + 1'b1;
         slot_ptr  <= (slot_ptr == SlotW'(LocalSlots - 1)) ? '0 : slot_ptr + 1'b1;
@@ -347,8 +350,6 @@ module imd_target_warp_head
   assign partial_o    = partial;
   assign head_word_o  = head_word;
   assign head_code_o  = head_code;
-  assign next_valid_o = next_valid;
-  assign read_ptr_o   = read_ptr;
   assign merge_lane_o = merge_lane;
 
 `ifndef SYNTHESIS

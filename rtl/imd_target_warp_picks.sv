@@ -8,7 +8,7 @@ module imd_target_warp_picks
     parameter cfg_t Cfg = CfgDefault,
     parameter int unsigned Entries = 2,
     parameter int unsigned FirstBank = 0,
-    parameter int unsigned PickBanks = Cfg.banks / 2,
+    parameter int unsigned PickBanks = Cfg.banks / 4,
     localparam int unsigned EntryW = (Entries > 1) ? $clog2(Entries) : 1,
     localparam int unsigned Banks = Cfg.banks,
     localparam int unsigned BankW = $clog2(Banks),
@@ -26,8 +26,8 @@ module imd_target_warp_picks
     input  logic    [    Lanes-1:0]                                   partial_i,
     input  logic    [    Lanes-1:0][WordOffsetW-1:0]                  head_word_i,
     input  logic    [    Lanes-1:0][      CodeW-1:0]                  head_code_i,
-    input  logic                                                      next_valid_i,
-    input  logic    [   EntryW-1:0]                                   read_ptr_i,
+    // Warp entering the decode register
+    input  logic                                                      push_i,
     input  logic    [  Entries-1:0]                                   entry_write_i,
     input  logic    [  Entries-1:0][      Lanes-1:0]                  entry_pending_i,
     input  logic    [  Entries-1:0][      Lanes-1:0]                  entry_partial_i,
@@ -47,7 +47,15 @@ module imd_target_warp_picks
     output logic    [PickBanks-1:0][      CodeW-1:0]                  offer_code_o
 );
 
+  localparam int unsigned CountW = $clog2(Entries + 1);
+
   typedef logic [Lanes-1:0] lanes_t;
+
+  // Own copy of the decode register order, which the head module keeps as well
+  logic   [   CountW-1:0]                  count;
+  logic   [   CountW-1:0]                  count_next;
+  logic   [   EntryW-1:0]                  read_ptr;
+  logic                                    next_valid;
 
   // Next warp in the decode register
   logic                                    next_write;
@@ -87,11 +95,11 @@ module imd_target_warp_picks
   assign unused_own_lanes = ^offer_lane_i[FirstBank+:PickBanks];
 
   // Select the oldest decoded warp
-  assign next_write   = entry_write_i[read_ptr_i];
-  assign next_pending = entry_pending_i[read_ptr_i];
-  assign next_partial = entry_partial_i[read_ptr_i];
-  assign next_word    = entry_word_i[read_ptr_i];
-  assign next_code    = entry_code_i[read_ptr_i];
+  assign next_write   = entry_write_i[read_ptr];
+  assign next_pending = entry_pending_i[read_ptr];
+  assign next_partial = entry_partial_i[read_ptr];
+  assign next_word    = entry_word_i[read_ptr];
+  assign next_code    = entry_code_i[read_ptr];
 
   // Retire the head as the head module does
   always_comb begin
@@ -104,7 +112,24 @@ module imd_target_warp_picks
   end
 
   assign retire = head_valid_i && (pending_i & ~granted) == '0;
-  assign take   = next_valid_i && (!head_valid_i || retire);
+  assign take = next_valid && (!head_valid_i || retire);
+
+  // Follow the decode register from the pushes and loads, so its order comes from registers here
+  assign count_next = count + CountW'(push_i) - CountW'(take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count      <= '0;
+      read_ptr   <= '0;
+      next_valid <= 1'b0;
+    end else begin
+      count      <= count_next;
+      next_valid <= count_next != '0;
+      if (take) begin
+        read_ptr <= (read_ptr == EntryW'(Entries - 1)) ? '0 : read_ptr + 1'b1;
+      end
+    end
+  end
 
   // Hold plain lanes whose word an operation offered or in the pipeline will write, from
   // registers only, for the head and for the next warp

@@ -440,7 +440,7 @@ module imd_target_tb;
       if ((dut.u_arb.op_valid_i & ~dut.u_arb.eligible) != '0) begin
         fp_hold_cycles++;
       end
-      if ((dut.u_warp.g_half[0].u_picks.held & dut.u_warp.u_head.pending) != '0
+      if ((dut.u_warp.g_part[0].u_picks.held & dut.u_warp.u_head.pending) != '0
           || (dut.g_flit[0].u_head.held_words & dut.g_flit[0].u_head.head_plain) != '0
           || (dut.g_flit[2].u_head.held_words & dut.g_flit[2].u_head.head_plain) != '0) begin
         plain_hold_cycles++;
