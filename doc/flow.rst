@@ -263,15 +263,16 @@ The target is laid out as its kept submodules, each as its own top level
 from the same configuration and SDC: ``target_banks``,
 ``target_ingress``, ``target_flit_ordered``, ``target_flit_bulk``,
 ``target_flit_own``, ``target_rsp_ordered``, ``target_rsp_own``,
-``target_bulk``, ``target_arb``, ``target_merge``, ``atomic``, and the
-transaction barriers (``txbar``). The wrappers under ``syn/`` set the
+``target_bulk``, ``target_arb``, ``target_merge``, ``atomic``, the local
+responses (``target_lrsp_slots``, ``target_lrsp_lanes``), the warp head
+(``target_warp_load``, ``target_warp_head``, ``target_warp_picks``), and
+the transaction barriers (``txbar``). The wrappers under ``syn/`` set the
 queue and entry types of the parts that need them.
 
 A unit above about 60,000 cells needs more memory than a 24 GB build
 machine has. It must be laid out as its submodules,
 and ``make pnr`` fails on every unit listed in ``PNR_TOO_LARGE`` until it
-is split. These are the request agent, the target's warp head and the
-target's local response slots.
+is split. This is the request agent.
 
 Floorplan
 ---------
@@ -441,10 +442,18 @@ of the target's parts before placement.
      - 12,499
      - 0
      - Not laid out
-   * - Target warp head (``imd_target_warp``)
-     - 101,746
+   * - Target warp load decode (``imd_target_warp_load``)
+     - 55,954
      - 0
-     - Past 60,000 cells. Its own logic holds 14,608, the load decode 37,314 and each of 32 bank picks 1,557
+     - Not laid out
+   * - Target warp head register (``imd_target_warp_head``)
+     - 27,450
+     - 0
+     - Not laid out
+   * - Target warp bank offers (``imd_target_warp_picks``, one of four)
+     - 44,875
+     - 0
+     - Not laid out
    * - Target local response slots (``imd_target_lrsp``)
      - 80,852
      - 0

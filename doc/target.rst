@@ -44,13 +44,20 @@ The target is split into these modules.
        barrier update. Used for the ordered queue, the bulk queue and
        own-rank flits
    * - ``imd_target_warp``
-     - Head of the local queue for local-port warps: read sharing, the
-       same-address hold, the offer register of every bank and of one
-       merge, and waves
+     - Head of the local queue for local-port warps, as the three parts
+       below
    * - ``imd_target_warp_load``
-     - Decode of a warp as it is loaded: lane checks, one word compare
-       per pair of lanes, the leader of each word and the byte merge of
-       writes
+     - Decode of a warp as it leaves the local queue: lane checks, one
+       word compare per pair of lanes, the leader of each word, the byte
+       merge and encoding of writes, and the decode register of two
+       warps
+   * - ``imd_target_warp_head``
+     - The head register, its pending lanes, read sharing, the offer
+       register of one merge, the local response slot count and the
+       order of the decode register
+   * - ``imd_target_warp_picks``
+     - The same-address hold and the offer registers of a quarter of the
+       banks, with one ``imd_target_warp_bank`` per bank
    * - ``imd_target_warp_bank``
      - The next lane of one bank, with its row and encoded write data
    * - ``imd_target_arb``
@@ -95,20 +102,33 @@ waits and own-rank flits. When several offer a request in the same cycle,
 the local port is taken first, then the wait, then the own-rank flit. The
 request agent queues every own-rank flit older than a wait before it
 offers the wait, so an own-rank flit offered beside a wait is younger. The
-local queue serves one entry at a time: an own-rank flit goes to its flit
-head, a warp to the warp head and a wait to the barrier engine, and the
-next entry starts only when the current one has retired.
+local queue serves one kind of entry at a time: an own-rank flit goes to
+its flit head, a warp to the warp head and a wait to the barrier engine.
+Warps follow each other through the warp head, and any other entry starts
+only when the one before it has retired. An entry behind a warp starts in
+the cycle after the warp head is empty, because that condition comes
+from the warp head's registers.
 
 Each queue is served in order from its head. A head retires in the cycle
 in which its last word is granted, and the next entry moves up in the
 same cycle. An entry is offered from the cycle after it moves up, so a
-head that is granted at once takes one cycle, each flit queue serves one
-flit per cycle and back-to-back local warps of one wave take one cycle
-each. A flit head reserves its response slot as it moves up, so the
-bank pipeline never waits for the response network. A bulk flit that is
-the last of its copy reserves space for the copy's acknowledgment in the
-same way. The response modules learn of a retirement one cycle later,
-when its last words are in the banks.
+head that is granted at once takes one cycle and each flit queue serves
+one flit per cycle. A flit head reserves its response slot as it moves
+up, so the bank pipeline never waits for the response network. A bulk
+flit that is the last of its copy reserves space for the copy's
+acknowledgment in the same way. The response modules learn of a
+retirement one cycle later, when its last words are in the banks.
+
+A warp leaving the local queue is decoded in that cycle into the warp
+head's decode register, and it moves up into the head from there, so a
+local warp takes one cycle more than a flit to reach the banks. The
+decode register holds two warps. The warp head's ready to the local queue
+is a register that is set while the decode register will have room for
+another warp and a local response slot is free, so back-to-back local
+warps of one wave still move up and retire one per cycle. A warp reserves
+its local response slot as it enters the decode register, and the slot is
+allocated in the local response module in the next cycle, when the
+decoded lane status is in the register.
 
 Until the initialization sweep has ended, ``lmem_req_ready_o`` and
 ``own_ready_o`` stay low and no ingress entry moves up. Flits may still
@@ -347,14 +367,21 @@ warps, whose lanes are 32-bit accesses granted bank by bank.
 *Waves.* A local warp is served in waves. Every bank offers one pending
 lane that uses it, and keeps the next eligible lane beside it, so a grant
 only selects between the two. The first lanes of a warp are picked from
-its decode as it moves up. A bank moves on to the next lane when its
-lane is granted, when its lane becomes held, or when it offers none. The
-lanes that access one word are served by one access, led by the lowest of
-them, so a warp whose lanes all use one word takes one wave. For a read,
+the decode register as it moves up. While the head has a pending lane
+that is not on offer it cannot retire, so the banks pick from the head,
+and otherwise they pick from the oldest warp in the decode register. The
+choice therefore comes from registers, and a grant only decides whether
+those picks are loaded. Each bank offer part follows the order of the
+decode register with its own copy of the count and the read pointer, so
+that the entry it picks from is also chosen by its own registers. A bank
+moves on to the next lane when its lane is granted, when its lane becomes
+held, or when it offers none. The lanes that access one word are served
+by one access, led by the lowest of them, so a warp whose lanes all use
+one word takes one wave. For a read,
 every lane on the word gets the value of that read. For a write, the
-lanes are merged when the warp is loaded into the head: the byte enables
-are OR-ed, and each byte comes from the highest lane that enables it. The
-merged word is encoded as the warp is loaded and written in one bank
+lanes are merged when the warp is decoded: the byte enables are OR-ed,
+and each byte comes from the highest lane that enables it. The merged
+word is encoded before the decode register and written in one bank
 cycle, or, if its merged enables do not cover all four bytes, it goes to
 the atomic pipeline as one merge, so no reader ever sees the word with
 only some of the lanes written. The warp offers one merge at a time
@@ -660,8 +687,8 @@ never take one slot and no head waits on another's pool.
      - ``AckDepth`` (2)
      - ``imd_target_bulk``
    * - Local slots
-     - Warp head, as a warp is loaded
-     - ``LocalSlots`` (5)
+     - Warp head, as a warp enters its decode register
+     - ``LocalSlots`` (8)
      - ``imd_target_lrsp``
 
 A pool offers room and the index of its next slot from registers. The
@@ -671,8 +698,11 @@ reserves in every cycle sees the last entry go in the cycle it is taken.
 An entry whose response leaves counts as free from the next cycle, because
 the response output's ready must not reach a head in the same cycle. A
 slot is therefore held from its reservation to the cycle after its
-response leaves. A local read warp that is granted at once holds its slot
-for five cycles, so five local slots keep one warp per cycle. A remote
+response leaves. The warp head keeps its own count of free local slots,
+which drops as a warp enters the decode register and rises in the cycle
+after a local response leaves, and it reserves against that count. The
+local response module allocates the slot one cycle later, so its own
+count is never below the warp head's and it always has room. A remote
 atomic holds its slot for six cycles through the atomic pipeline, and six
 ordered slots keep back-to-back atomics at one per cycle.
 
@@ -1017,12 +1047,17 @@ offered.
      - 2 cycles
    * - Local read warp, one lane per bank, request to response
      - one wave
-     - 7 cycles
-     - 8 cycles (two waves)
+     - 8 cycles
+     - 9 cycles (two waves)
    * - Local read warp, 32 lanes on one bank, request to response
      - 32 waves
-     - 38 cycles
-     - 38 cycles
+     - 39 cycles
+     - 39 cycles
+   * - 16 back-to-back local warps of one wave each, first to last
+       retirement, reads and writes
+     - one warp per cycle
+     - 16 cycles
+     - 16 cycles
    * - 64 bulk flits counted into a barrier on the banks of each
        packet's first flit, first flit to acknowledgment, against the
        same flits uncounted (70 cycles)
@@ -1030,8 +1065,9 @@ offered.
      - 75 cycles (93.3 %)
      - 75 cycles (93.3 %)
 
-The bank stage adds one cycle to every access and the registered local
-response crossbar one more to a local read.
+The bank stage adds one cycle to every access, the decode register one
+more to a local warp and the registered local response crossbar one more
+to a local read.
 
 Synthesis
 =========
@@ -1041,9 +1077,10 @@ ASAP7 with the flow settings of Synthesis, layout and netlist tests.
 Every submodule carries the ``keep_hierarchy`` attribute, on its module or on its
 instance in ``imd_target``, so that ABC maps each one on its own. Mapped
 as one flat module, the target never finished in ABC. The warp head is
-split further, because it held most of the target's logic: the load
-decode is one module, and the lane pick of each bank is one module per
-bank.
+split further, because it holds most of the target's logic: the load
+decode with its decode register, the head register, and four bank offer
+parts of a quarter of the banks each, in which the lane pick of each bank
+is one module per bank.
 
 .. list-table::
    :header-rows: 1
@@ -1054,8 +1091,11 @@ bank.
    * - ``imd_target_ingress``, ``imd_target_arb``, ``imd_target_core``,
        ``imd_target_banks``, ``imd_target_lrsp``, ``imd_target_lrsp_slots``,
        ``imd_target_merge``, ``imd_atomic``, ``imd_txbar``,
-       ``imd_target_bulk``, ``imd_target_warp``, ``imd_target_warp_load``
+       ``imd_target_bulk``, ``imd_target_warp``, ``imd_target_warp_load``,
+       ``imd_target_warp_head``
      - One each
+   * - ``imd_target_warp_picks``
+     - Four (eight banks each)
    * - ``imd_target_lrsp_lanes``
      - Four (eight lanes each)
    * - ``imd_target_rsp``
@@ -1074,10 +1114,12 @@ The whole target of this design has not been synthesized yet
 (``make synth-target`` takes about an hour). Its parts were synthesized
 alone at the default build with ``make synth-target_arb``,
 ``make synth-target_core``, ``make synth-target_flit_ordered``,
-``make synth-target_banks`` and ``make synth-target_warp``, and timed
-with the boundary budgets of ``syn/imd.sdc``. The worst path of each is a
-path from an input to an output or from a flop to an output, so the
-budget of the part decides it.
+``make synth-target_banks``, ``make synth-target_warp`` and the warp
+parts (``make synth-target_warp_load``, ``make synth-target_warp_head``
+and ``make synth-target_warp_picks``), and timed with the boundary
+budgets of ``syn/imd.sdc``. The worst path of each is a path from an
+input or a flop to an output or a register, so the budget of the part
+decides it.
 
 .. list-table::
    :header-rows: 1
@@ -1088,9 +1130,23 @@ budget of the part decides it.
      - Worst slack (ps)
      - Worst path
    * - ``imd_target_warp``
-     - 131,374
-     - -983.6
-     - ``req_i`` through the load decode to ``load_wait_o``
+     - 211,754
+     - -214.8
+     - the head's read pointer through its fanout buffers and the entry
+       select of a bank offer part to an offer register
+   * - ``imd_target_warp_load``
+     - 54,534
+     - +251.1
+     - a decode register flop to ``entry_pending_o``
+   * - ``imd_target_warp_head``
+     - 27,450
+     - +247.7
+     - a pending lane flop to ``pending_o``
+   * - ``imd_target_warp_picks``
+     - 44,875
+     - +121.7
+     - another part's ``offer_lane_i`` through the choice between the
+       head and the decode register and a bank pick to an offer register
    * - ``imd_target_banks``
      - 14,979
      - -1,226.0
@@ -1110,8 +1166,21 @@ budget of the part decides it.
        chain to ``plain_grant_o``
 
 The core figure is of the version before the scrub offer took a
-registered node id, and the warp figure is of the head before it picked
-the first lanes of a warp from its decode.
+registered node id. The figures of ``imd_target_warp`` as a
+whole are of the version with two bank offer parts that took the read
+pointer from the head. Each offer part now keeps its own copy of the
+read pointer, which removes that path, and ``make synth-target_warp`` has
+not been run again since.
+
+Before the load decode was registered, ``make synth-target_warp`` gave
+-983.6 ps and 131,374 cells, with the worst path from ``req_i`` through
+the load decode to ``load_wait_o``, a path from an input to an output.
+Every output of the three warp parts now comes from a flop, and none has
+a path from an input. The grants reach registers only: in the head part
+the latest path from ``plain_grant_i`` ends 763 ps after the
+grant at the offer register of the merge, through the retirement and the
+load of the next warp, and in a bank offer part 599 ps after it
+at an offer register.
 
 The rows of ``u_lrsp``, ``g_rsp`` and ``u_merge`` were measured before
 the response modules took registered outputs and the local responses
@@ -1222,10 +1291,22 @@ of a part, a wrapper under ``syn/`` instantiates it exactly as
      - 1,396
      - 0
      - +746.6
-   * - ``target_warp``
-     - ``imd_target_warp``
-     - 101,746
-     - 1,946
+   * - ``target_warp_load``
+     - ``imd_target_warp_load``
+     - 55,954
+     - 4,444
+     - 0
+     - not run
+   * - ``target_warp_head``
+     - ``imd_target_warp_head``
+     - 27,450
+     - 2,466
+     - 0
+     - not run
+   * - ``target_warp_picks``
+     - ``imd_target_warp_picks``
+     - 44,875
+     - 668
      - 0
      - not run
    * - ``target_lrsp_slots``
@@ -1254,7 +1335,8 @@ The rows of the response parts (``target_rsp_ordered``,
 ``target_rsp_own``, ``target_bulk``, ``target_merge``,
 ``target_lrsp_slots`` and ``target_lrsp_lanes``) come from the present
 response modules, on which ``make pnr-synth-target`` has not been run, so
-their flops have not been compared with the whole target. Every output
+their flops have not been compared with the whole target, and the same
+holds for the three warp parts. Every output
 of these parts comes from a flop or one gate after it, and none has a
 path from an input. In the default build, ``make synth-UNIT`` gives the
 same slack for ``target_lrsp_slots`` (+197.1 ps), ``target_lrsp_lanes``
@@ -1263,10 +1345,14 @@ same slack for ``target_lrsp_slots`` (+197.1 ps), ``target_lrsp_lanes``
 has +186.3 ps, from the slot ring's drain flag, which there also drives
 the four lane groups, to ``rsp_valid_o``.
 
-The warp head is still past 60,000 cells, so ``make pnr`` fails on it
-(``PNR_TOO_LARGE`` in ``syn/pnr.mk``). It holds 14,608 cells of its own,
-its load decode 37,314 and each of its 32 bank picks 1,557. The local
-responses are laid out as two parts, ``target_lrsp_slots`` and
+The warp head is laid out as three parts, ``target_warp_load``,
+``target_warp_head`` and ``target_warp_picks``, each under 60,000 cells
+at 4 SMs. Before the load decode was registered the warp head was one
+part of 101,746 cells (``make pnr-synth-target_warp``), too large to lay
+out. The four bank offer parts share one layout, because a part differs
+from the others only in the bank numbers it compares. The warp parts have
+not been laid out, and ``make pnr-timing`` has not been run on them. The
+local responses are laid out as two parts, ``target_lrsp_slots`` and
 ``target_lrsp_lanes``. The four lane groups share one layout, because the
 group changes no logic, and together they hold the crossbar that gives
 each of the 32 lanes a word from any of the 32 banks. Synthesized as one
@@ -1312,13 +1398,16 @@ Known limitations
   corrects and reports it again.
 * The local queue serves one entry at a time, so a warp whose lanes lost
   banks to remote traffic leaves the other banks idle in its next wave.
-* The first lanes of a warp are picked from its decode in the cycle it
-  moves up, so the load decode and the bank picks form one path into the
-  offer registers.
 * The arbiter reads offer registers of other parts and its grants load
   registers of other parts in the same cycle, so as a part of its own it
   has paths from its inputs to its outputs. The boundary budgets of the
   SDC cannot be met by it alone, and only the whole target times those
   paths.
-* The warp head, with its load decode and its 32 bank picks, is still
-  one part past 60,000 cells at 4 SMs, so ``make pnr`` cannot lay it out.
+* The bank offer parts of the warp head have +121.7 ps before placement
+  (``make synth-target_warp_picks``), short of 190 ps. The offer lanes of
+  the other parts arrive at 30% of the period and decide whether a part
+  picks from the head or from the decode register. Registering that
+  choice needs every part to know the next offers of the others.
+* An own-rank flit or a wait behind a local warp starts one cycle after
+  the warp retires, because the local queue sees the warp head's busy
+  flag from its register.

@@ -99,12 +99,14 @@ Figures from `make ci` unless another target is named.
 | Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) of an earlier RTL | `make gate-test`, `make gate-test-units` |
 | Cluster barrier alone, last arrival to release, 16 SMs | 12-cycle budget | 2 cycles | `make test-cbar` |
 
-Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%). Cells exclude RAM macros. Every unit needs 190 ps of slack. Each figure is from one run of its make target. The atomic unit, the target's warp head, bank ports and response parts, and the response router were synthesized before their last change, so their figures are of the version before it.
+Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%). Cells exclude RAM macros. Every unit needs 190 ps of slack. Each figure is from one run of its make target. The atomic unit, the target's bank ports and response parts, and the response router were synthesized before their last change, so their figures are of the version before it.
 
 | Unit | Instances | Cells | Worst setup slack | Make target |
 |---|---|---|---|---|
 | Request agent | 16 | 204,852 | +245.1 ps | `make synth-req_agent` |
-| Target: warp head | 16 | 131,374 | −983.6 ps | `make synth-target_warp` |
+| Target: warp load decode and decode register | 16 | 54,534 | +251.1 ps | `make synth-target_warp_load` |
+| Target: warp head register | 16 | 27,450 | +247.7 ps | `make synth-target_warp_head` |
+| Target: warp bank offers, a quarter of the banks | 64 | 44,875 | +121.7 ps | `make synth-target_warp_picks` |
 | Target: arbiter | 16 | 4,929 | −1,705.4 ps | `make synth-target_arb` |
 | Target: bank macros and read decode | 16 | 14,979 | −1,226.0 ps | `make synth-target_banks` |
 | Target: bank ports, scrub queue and error report | 16 | 12,090 | −208.9 ps | `make synth-target_core` |
@@ -133,13 +135,13 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast
 
 Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing. No test fails today.
 
-- The target misses 533 MHz. With the bank path in offer, grant and bank stages its parts miss by up to 1,705 ps (`make synth-target_arb`): the grant stage still picks the atomic operation and runs the per-bank grant chain in one cycle, and the warp head, flit heads and read decode have paths from an input to an output or late outputs. This is the first attempt at the new structure, and the target document gives each part. The whole target has not been synthesized (`make synth-target`).
+- The target misses 533 MHz. With the bank path in offer, grant and bank stages its parts miss by up to 1,705 ps (`make synth-target_arb`): the grant stage still picks the atomic operation and runs the per-bank grant chain in one cycle, and the flit heads and read decode have paths from an input to an output or late outputs. This is the first attempt at the new structure, and the target document gives each part. The whole target has not been synthesized (`make synth-target`).
 - The request router has +112.7 ps (`make synth-req_router`), short of 190 ps after two attempts, on the path from a multicast stage's registers through the allocation and the fork into the stage's age register.
-- The transaction barriers (+6.0 ps, `idle_o`), the control unit (+164.7 ps, the ECC injection outputs) and the target's local response slots (+197.1 ps before their last change) are short of, or near, 190 ps.
+- The transaction barriers (+6.0 ps, `idle_o`), the control unit (+164.7 ps, the ECC injection outputs), the target's local response slots (+197.1 ps before their last change) and the target's warp bank offers (+121.7 ps, `make synth-target_warp_picks`, where the other offer parts' lanes decide between the warp head and its decode register) are short of, or near, 190 ps.
 - The node still places logic between units on the response side: the response credit counter and the destination decode between the target and the response router, and the decode of bulk acknowledgments in front of the bulk engine. The stitched netlist has not been timed with glue that the flow has buffered, and `make budgets` has not been run on the present RTL.
 - No 16-SM block is stitched, so no crossing of the default build is timed.
 - Only the cluster barrier is laid out with the present RTL and SDC. The response router fails in three floorplans: every input bit written into an input buffer macro needs hold buffers, because the macro's 50 ps hold exceeds the 40 ps minimum input delay, and at 30% utilization global routing overflows (4,850) while at 40% and 20% the hold buffers do not fit (`make pnr-rsp_router`). The request router has the same input buffers and is not laid out.
-- The target's warp head (131,374 cells at 16 SMs) is one part, past the 60,000 cells a build machine can lay out at 4 SMs, and the request agent (193,546 cells at 4 SMs) is not split.
+- The request agent (193,546 cells at 4 SMs) is not split, so it is past the 60,000 cells a build machine can lay out.
 - `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` last ran on an earlier RTL.
 - Dependent integer atomics on one word run at about one per 1.7 cycles (`make test-target`, `forwarding`), below the one per cycle the target document states.
 - The router (2 ports, depths 12 and 9) and scope unit (2 SMs, depth 10) proofs are bounded, because neither PDR nor deeper checks finished in minutes (`make formal`).
