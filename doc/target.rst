@@ -1180,7 +1180,10 @@ a path from an input. The grants reach registers only: in the head part
 the latest path from ``plain_grant_i`` ends 763 ps after the
 grant at the offer register of the merge, through the retirement and the
 load of the next warp, and in a bank offer part 599 ps after it
-at an offer register.
+at an offer register. The warp head has grown by the decode register of
+two warps, the head module's copy of the head warp, and the hold compare
+of all 32 lanes, which every bank offer part repeats for the head and for
+the oldest decoded warp.
 
 The rows of ``u_lrsp``, ``g_rsp`` and ``u_merge`` were measured before
 the response modules took registered outputs and the local responses
