@@ -1130,10 +1130,10 @@ decides it.
      - Worst slack (ps)
      - Worst path
    * - ``imd_target_warp``
-     - 211,754
-     - -214.8
-     - the head's read pointer through its fanout buffers and the entry
-       select of a bank offer part to an offer register
+     - 263,769
+     - +158.4
+     - ``op_hold_i`` through the hold compare and a bank pick of a bank
+       offer part to an offer register
    * - ``imd_target_warp_load``
      - 54,534
      - +251.1
@@ -1166,11 +1166,7 @@ decides it.
        chain to ``plain_grant_o``
 
 The core figure is of the version before the scrub offer took a
-registered node id. The figures of ``imd_target_warp`` as a
-whole are of the version with two bank offer parts that took the read
-pointer from the head. Each offer part now keeps its own copy of the
-read pointer, which removes that path, and ``make synth-target_warp`` has
-not been run again since.
+registered node id.
 
 Before the load decode was registered, ``make synth-target_warp`` gave
 -983.6 ps and 131,374 cells, with the worst path from ``req_i`` through
