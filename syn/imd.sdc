@@ -59,6 +59,14 @@ set grant_loop {
     offer_out {plain_banks_o rows_o plain_write_o write_code_o op_valid_o op_o}
     grant_in {plain_grant_i op_grant_i}
   }
+  imd_target_warp_head {
+    offer_out {head_write_o op_valid_o op_o}
+    grant_in {plain_grant_i op_grant_i}
+  }
+  imd_target_warp_picks {
+    offer_out {offer_valid_o offer_row_o offer_code_o}
+    grant_in {plain_grant_i op_grant_i}
+  }
   imd_txbar {
     offer_out {op_valid_o op_o}
     grant_in {op_grant_i}
