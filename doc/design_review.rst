@@ -309,7 +309,7 @@ mutants`` runs each against the row's test.
        at their ports 2 cycles apart either way and in the same cycle,
        with compares that match the old value, the stored value or
        neither, full and partial stores). It fails on mutant M34, whose
-       hold ignores the offer registers, and on M35, whose warp head
+       hold ignores the offer registers, and on M48, whose warp head
        does not hold for an operation reading its banks
    * - 24
      - A load corrects a single-bit error in w and queues a scrub holding
@@ -322,7 +322,7 @@ mutants`` runs each against the row's test.
      - ``target_pipe_correct_then_store`` (the load and the store on the
        ordered queue, as own-rank flits, on the local port and across
        the local queue, 0 to 2 cycles apart, then reads of w on every
-       path). It fails on mutant M36, whose scrub takes no bank read and
+       path). It fails on mutant M44, whose scrub takes no bank read and
        writes back the word that the load left at the bank output
    * - 25
      - The write-back register sits after rounding and encoding, but the
@@ -338,8 +338,8 @@ mutants`` runs each against the row's test.
        functions, 32 and 64 bits, from the ordered queue and as own-rank
        flits, followed by plain writes on the bank of w in every cycle,
        and a write to w itself 1 to 8 cycles later). It fails on mutant
-       M37, whose arbiter reserves the write-back banks from the execute
-       stage
+       M43, whose arbiter reserves the write-back banks of the execute
+       stage, and on M37, which takes the write flag of the execute stage
    * - 26
      - Two heads read a registered free-slot count of 1 in the same
        cycle. Both reserve, and two responses arrive for one slot.
@@ -355,8 +355,8 @@ mutants`` runs each against the row's test.
        store offered on every head in the same cycle and the banks
        checked for exactly the stores whose own pool had room). It fails
        on mutant M40, whose pools compute their room from the count
-       before the cycle's reservation, and on M38, whose flit heads all
-       reserve against the ordered pool's count
+       before the cycle's reservation, and on M45, whose own-rank flit head
+       counts the ordered pool's freed slots as its own
    * - 27
      - Outputs arrive within 20% of the period and inputs may use the
        other 80%, so a crossing between two units leaves nothing for the

@@ -1171,7 +1171,11 @@ alone at the default build with ``make synth-UNIT``, where ``UNIT`` is the
 part's name in ``syn/config.mk``, and timed with the boundary budgets of
 ``syn/imd.sdc``. Every part in the table drives its outputs from its own
 flops and has no path from an input to an output, except the arbiter,
-whose grant loop has the budget below. Each part needs 190 ps of slack before placement.
+whose grant loop has the budget below. Each part needs 190 ps of slack
+before placement. The rows of the flit and warp heads, the core and the
+transaction barriers were measured with the general rule on every port,
+before the grant loop had its split, and the slack of their loop ports
+under the split is in the table of the next section.
 
 .. list-table::
    :header-rows: 1
@@ -1314,42 +1318,52 @@ are due by 7 %. The grant split follows the measured logic. The arbiter
 takes 782 ps from its offers to its grants (``make synth-target_arb``),
 the core 477 ps from its grants to its bank port registers
 (``make synth-target_core``), and the ordered flit head 870 ps from its
-grants to its registers, setup included. The split gives the core its logic and the arbiter the rest of the loop. The
-arbiter then keeps 80 ps, short of the 190 ps margin for placement, and a
-split with that margin leaves the core 80 ps short. The flit head must
-lose 364 ps between its grant inputs and its registers, and the heads'
-plain offers and the core's scrub offer must come straight from flops.
-The warp head and the barrier engine were not timed under the split.
+grants to its registers, setup included. The split gives the
+core its logic and the arbiter the rest of the loop. A split that keeps
+the 190 ps margin in the arbiter leaves the core 80 ps short, and the
+heads miss by more, as the table below shows.
 
 .. list-table:: Slack under the split, before placement
    :header-rows: 1
    :widths: 30 45 25
 
    * - Part
-     - Path
+     - Worst path
      - Slack (ps)
-   * - ``imd_target_arb``
+   * - ``target_arb``
      - ``plain_banks_i`` of the local queue through its grant, ahead of a
        remote operation, and the operation's bank test to
        ``plain_grant_o``
      - +80.5
-   * - ``imd_target_core``
-     - ``plain_grant_i`` to the bank port registers
-     - +29.1
-   * - ``imd_target_core``
-     - the scrub queue's read to ``scrub_op_o``
-     - -121.7
-   * - ``imd_target_flit`` (ordered)
-     - ``op_grant_i`` through the next operation to the offer register
-     - -363.7
-   * - ``imd_target_flit`` (ordered)
-     - the head's sector through the group select to ``write_code_o``
-     - -325.5
+   * - ``target_core``
+     - ``plain_grant_i`` to a bank port register
+     - -34.1
+   * - ``target_flit_ordered``, ``target_flit_own``
+     - ``op_grant_i`` through the next operation to an offer register
+     - -389.5
+   * - ``target_flit_bulk``
+     - ``op_grant_i`` to the operation offer register
+     - -505.3
+   * - ``target_warp_head``
+     - ``plain_grant_i`` to the merge's operation offer register
+     - -265.4
+   * - ``target_warp_picks``
+     - ``plain_grant_i`` to an offer lane register
+     - -127.7
+   * - ``txbar``
+     - the head's phase register to ``op_o``, due by 7 %
+     - +7.3
 
-The rows are from ``make synth-target_arb``, ``make synth-target_core``
-and ``make synth-target_flit_ordered`` with this split. Before its grants
-were computed per bank pair, the arbiter had -1,705.4 ps with the general
-rule on every port (``make synth-target_arb``).
+The rows are from ``make synth-UNIT`` of each part at the default build
+with this split. The loop needs about 2.2 ns: 131 ps for the offer, a
+tenth of the period of wires at each crossing, 782 ps in the arbiter and
+up to 896 ps in a flit head, setup included. No split of 1.875 ns gives
+every part its logic, and this is the second attempt at the structure, so
+the misses are listed. Shortening it needs the heads to decide their next
+offer without this cycle's grant, for example from a second registered
+offer per head. Before its grants were computed per bank pair, the
+arbiter had -1,705.4 ps with the general rule on every port
+(``make synth-target_arb``).
 
 Before the load decode was registered, ``make synth-target_warp`` gave
 -983.6 ps and 131,374 cells, with the worst path from ``req_i`` through

@@ -106,17 +106,17 @@ Synthesis of the default build, 533 MHz, slow corner, before placement, with the
 |---|---|---|---|---|
 | Request agent | 16 | 204,852 | +245.1 ps | `make synth-req_agent` |
 | Target: warp load decode and decode register | 16 | 54,534 | +251.1 ps | `make synth-target_warp_load` |
-| Target: warp head register | 16 | 27,450 | +247.7 ps | `make synth-target_warp_head` |
-| Target: warp bank offers, a quarter of the banks | 64 | 44,875 | +121.7 ps | `make synth-target_warp_picks` |
+| Target: warp head register | 16 | 27,450 | −265.4 ps, from its grants | `make synth-target_warp_head` |
+| Target: warp bank offers, a quarter of the banks | 64 | 44,875 | −127.7 ps, from its grants | `make synth-target_warp_picks` |
 | Target: arbiter (grant loop split of the target document) | 16 | 9,704 | +80.5 ps | `make synth-target_arb` |
 | Target: bank macros and read decode | 16 | 17,878 | +157.0 ps, the macro's own read data | `make synth-target_banks` |
-| Target: bank ports, scrub queue and error report | 16 | 12,052 | +251.0 ps | `make synth-target_core` |
-| Target: ordered flit head | 16 | 8,334 | +243.9 ps | `make synth-target_flit_ordered` |
+| Target: bank ports, scrub queue and error report | 16 | 12,052 | −34.1 ps, from its grants | `make synth-target_core` |
+| Target: ordered flit head | 16 | 8,334 | −389.5 ps, from its grants | `make synth-target_flit_ordered` |
 | Target: ingress queues | 16 | 44,010 | +203.2 ps | `make synth-target_ingress` |
-| Target: bulk and own-rank flit heads | 16 each | 8,386, 8,334 | +245.4, +243.9 ps | `make synth-target_flit_bulk`, `make synth-target_flit_own` |
+| Target: bulk and own-rank flit heads | 16 each | 8,386, 8,334 | −505.3, −389.5 ps, from their grants | `make synth-target_flit_bulk`, `make synth-target_flit_own` |
 | Target: response parts (slots, local crossbar, merge, acknowledgments) | 16 | 3,016 to 21,955 each | +201.4 to +277.0 ps | `make synth-target_lrsp_slots` and others |
 | Atomic unit | 16 | 12,661 | +214.0 ps | `make synth-atomic` |
-| Transaction barriers | 16 | 9,537 | +207.2 ps | `make synth-txbar` |
+| Transaction barriers | 16 | 9,537 | +7.3 ps, its operation offer | `make synth-txbar` |
 | Request router, 16 ports, 2 channels | 1 | 340,221 | +112.7 ps | `make synth-req_router` |
 | Response router, 16 ports, 1 channel | 1 | 225,681 | +275.8 ps | `make synth-rsp_router` |
 | Multicast stage, with the router's row type | in the request router | 11,584 | +275.7 ps | `make synth-mcast` |
@@ -133,6 +133,7 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast
 | Cluster barrier | 143 | +226.1 | +44.8 | +309.3 | +41.2 | pass | `make pnr-cbar` |
 | Scope unit | 6,573 | +127.9 | +41.2 | +260.6 | +36.2 | pass | `make pnr-scope` |
 | Target: local response lanes | 21,955 | +234.5 | +30.0 | +307.4 | +33.1 | pass | `make pnr-target_lrsp_lanes` |
+| Target: local response slots | 14,977 | +125.4 | +21.1 | +263.8 | +30.5 | pass | `make pnr-target_lrsp_slots` |
 | Response router | 24,741 | | | | | fails in detailed routing, see known issues | `make pnr-rsp_router` |
 | Every other unit and target part | | | | | | not run on the present RTL and SDC | `make pnr` |
 
@@ -140,12 +141,13 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast
 
 Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing. No test fails today.
 
-- The target misses 533 MHz. With the bank path in offer, grant and bank stages, the arbiter meets its share of the grant loop with 80 ps before placement, short of the 190 ps margin (`make synth-target_arb`), and the flit heads miss theirs by 364 ps from the grants and 326 ps at their offers. The warp's bank offers have +121.7 ps (`make synth-target_warp_picks`), and the target document gives each part. The whole target has not been synthesized (`make synth-target`).
+- The target misses 533 MHz after two attempts at the offer, grant and bank stages. The grant loop (offer registers in the heads, grants in the arbiter, bank port registers in the core and the granted words cleared in the heads, in one cycle) needs about 2.2 ns with the wires at both crossings, and its split in `syn/imd.sdc` leaves the arbiter +80.5 ps (`make synth-target_arb`), the core −34.1 ps, the flit heads −389.5 to −505.3 ps and the warp head's parts −265.4 and −127.7 ps from their grants, and the transaction barriers +7.3 ps at their operation offer (`make synth-UNIT` of each part). The bank macros' read data has +157.0 ps, short of 190 ps by the macro's 218 ps clock-to-output time. The target document gives each part.
+- The warp head doubled to 263,769 cells at 16 SMs (`make synth-target_warp`) when its load decode was registered in two entries and its bank offers were split into four parts, each with its own hold compare.
 - The request router has +112.7 ps (`make synth-req_router`), short of 190 ps after two attempts, on the path from a multicast stage's registers through the allocation and the fork into the stage's age register.
 - The control unit (+164.7 ps, the ECC injection outputs) is short of 190 ps.
 - One gate of glue is left between units: the request agent's own-rank hold closes the local port and the bulk engine's reads in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (the interface document lists the glue). On the stitched 4-SM netlist of the RTL before the target's grant, warp and response changes and the glue moves, with the glue buffered and nodes 1 to 3 emptied, the worst setup slack is −1,639.5 ps at WC, from the transaction barriers' `busy_o` through the target's arbiter into its warp head, and the worst hold slack is +3.6 ps at BC (`make timing-block`). Nodes 1 to 3 need more memory than a build machine can spare, the worst crossing between the other units is hidden behind that path, and the present RTL has not been stitched.
 - No 16-SM block is stitched, so no crossing of the default build is timed.
-- Only the cluster barrier, the scope unit and the target's local response lanes are laid out with the present RTL and SDC. The response router's macros are placed by script in strips with pin channels for their hold buffers, and it is placed and globally routed without overflow, but its detailed routing grew to 13.9 GB in the first pass and was stopped twice by the out-of-memory killer of the shared build machine (`make pnr-rsp_router`). The request router has the same floorplan and is not laid out.
+- Only the cluster barrier, the scope unit and the target's local response lanes and slots are laid out with the present RTL and SDC. The response router's macros are placed by script in strips with pin channels for their hold buffers, and it is placed and globally routed without overflow, but its detailed routing grew to 13.9 GB in the first pass and was stopped twice by the out-of-memory killer of the shared build machine (`make pnr-rsp_router`). The request router has the same floorplan and is not laid out.
 - The request agent (193,546 cells at 4 SMs) is not split, so it is past the 60,000 cells a build machine can lay out.
 - `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` last ran on an earlier RTL.
 - Dependent integer atomics on one word run at about one per 1.7 cycles (`make test-target`, `forwarding`), below the one per cycle the target document states.
