@@ -717,11 +717,11 @@ never take one slot and no head waits on another's pool.
      - Module
    * - Ordered slots
      - Ordered flit head, as a flit moves up
-     - ``RspSlots`` (6)
+     - ``RspSlots`` (8)
      - ``imd_target_rsp``
    * - Own-rank slots
      - Own-rank flit head, as a flit moves up
-     - ``RspSlots`` (6)
+     - ``RspSlots`` (8)
      - ``imd_target_rsp``
    * - Bulk acknowledgments
      - Bulk head, as the last flit of a copy moves up
@@ -750,8 +750,11 @@ later, so its own count is never below the warp head's and it always has
 room. The local pool holds eight slots. With five, a local flood left
 gaps behind the registered bank data and crossbar result of the local
 response path, and ``share_drop`` and ``release_mixed_wait`` failed. A
-remote atomic holds its slot for six cycles through the atomic pipeline,
-and six ordered slots keep back-to-back atomics at one per cycle.
+remote load holds its slot for seven cycles, from the cycle it moves up
+to the cycle its head counts the slot free again. The ordered and
+own-rank pools hold eight slots, so back-to-back loads move up one per
+cycle with a slot to spare. With six, loads moved up six in every seven
+cycles and the remote side of ``share`` missed its share at 16 SMs.
 
 The response output grants every source while its queue has room for a
 flit from each of them, and otherwise one source at a time in turn. Its

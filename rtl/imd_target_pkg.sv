@@ -8,7 +8,7 @@ package imd_target_pkg;
   localparam int unsigned PairW = WordOffsetW - 1;
   localparam int unsigned FlitPosW = 3;
   localparam int unsigned SlotW = 3;
-  localparam int unsigned RspSlots = 6;
+  localparam int unsigned RspSlots = 8;
   localparam int unsigned LocalSlots = 8;
   localparam int unsigned AckDepth = 4;
   localparam int unsigned PendingOpsW = 3;
