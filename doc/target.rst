@@ -753,8 +753,11 @@ response path, and ``share_drop`` and ``release_mixed_wait`` failed. A
 remote load holds its slot for seven cycles, from the cycle it moves up
 to the cycle its head counts the slot free again. The ordered and
 own-rank pools hold eight slots, so back-to-back loads move up one per
-cycle with a slot to spare. With six, loads moved up six in every seven
-cycles and the remote side of ``share`` missed its share at 16 SMs.
+cycle with a slot to spare. At a remote share of 4/16 under a local
+flood, ``make test-top TOP_CONFIGS=16sm_256k TOP_ONLY=share`` then
+measures 8,000 remote words in every 1,000-cycle window, the most one
+flit per cycle can carry. With six slots, loads moved up six in every
+seven cycles and the same test measured 6,856.
 
 The response output grants every source while its queue has room for a
 flit from each of them, and otherwise one source at a time in turn. Its
