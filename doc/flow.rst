@@ -185,13 +185,15 @@ Synthesis
 
 ``make synth`` synthesizes every unit of the default build (16 SMs,
 256 KiB, 32 banks, 64 trackers, every feature) and times each netlist at
-the slow corner. You can run one unit with ``make synth-<unit>`` (for
+the slow corner. The target is synthesized as its kept parts
+(``TARGET_PARTS`` in ``syn/pnr.mk``), because the whole target takes
+longer than an hour. You can run one unit with ``make synth-<unit>`` (for
 example ``make synth-target``), and ``SYNTH_UNITS`` sets the list. The
 flow's work folder is ``build/syn``, and each unit's logs are under
-``build/syn/logs/asap7/imd/<unit>``. The flow runs with one job, because
-its rule for the netlist names two files and a parallel make would start
-the Yosys step twice. The request agent and the target take about an
-hour each.
+``build/syn/logs/asap7/imd/<unit>``. Each unit's flow runs with one job,
+because its rule for the netlist names two files and a parallel make
+would start the Yosys step twice, but ``make -j`` runs several units at
+once.
 
 Yosys reads the RTL with ``read_slang`` (``SYNTH_HDL_FRONTEND = slang``).
 ``SYNTH_ARGS = -noabc`` leaves the mapping to the flow's own ABC pass.
@@ -273,10 +275,19 @@ responses (``target_lrsp_slots``, ``target_lrsp_lanes``), the warp head
 the transaction barriers (``txbar``). The wrappers under ``syn/`` set the
 queue and entry types of the parts that need them.
 
+The request agent is laid out in the same way as the parts listed in
+``PNR_REQ_AGENT_PARTS``: ``req_coalesce`` (with the lane check),
+``req_image``, ``req_gather``, ``req_reassemble``, ``req_tracker``,
+``req_send`` and ``req_done``. Each is one module of the agent that
+carries the ``keep_hierarchy`` attribute and needs no wrapper, and the
+lane images are a part of their own because the coalescer with them is
+past 60,000 cells. The request agent document gives the cells, the
+slack and the ports of each part.
+
 A unit above about 60,000 cells needs more memory than a 24 GB build
 machine has. It must be laid out as its submodules,
 and ``make pnr`` fails on every unit listed in ``PNR_TOO_LARGE`` until it
-is split. This is the request agent.
+is split. No unit is past that size today.
 
 Floorplan
 ---------
@@ -407,6 +418,14 @@ rows. TNS is the total negative setup slack in ps.
      - 0.0
      - 5,012
      - 25.7%
+   * - Request agent completion merge (``imd_req_done``)
+     - 0
+     - 5,266 of 5,266
+     - 0
+     - −111,693.6
+     - −74,574.5
+     - 22,960
+     - 2.8%
 
 Detailed routing takes most of the run time and the most memory. The
 times are the sums of the flow's stage times.
@@ -439,6 +458,18 @@ times are the sums of the flow's stage times.
      - 48 min
      - 36 min
      - 5.6 GB
+   * - Request agent completion merge (``make pnr-req_done``)
+     - 14 min
+     - 5 min
+     - 9.1 GB
+
+The completion merge of the request agent fails ``make pnr`` on setup
+slack alone, −659.9 ps at WC and −434.4 ps at BC, on the path from
+``done_valid_i`` to ``merged_o``. That path is the completion that
+bypasses an empty queue, an input-to-output path of the part (see the
+request agent document, Part boundaries). Its 3,696 cells sit at 2.8%
+utilization to give its 4,812 port bits enough die edge, and that die
+took 9.1 GB in detailed routing.
 
 The units below have no routed layout. Their cells come from the
 synthesis step of ``make pnr``, and the target document gives the slack
@@ -511,15 +542,39 @@ of the target's parts before placement.
    * - Request router (``imd_router``, 4 ports, 2 channels, multicast)
      - 36,154
      - 96
-     - Not laid out, because the response router has not routed. Its macros are placed by the same script, in 8 strips
+     - Not laid out. Its macros are placed by the same script as the response router's, in 8 strips
    * - Response router (``imd_rsp_router``, 4 ports, 1 channel)
      - 24,741
      - 84
-     - Placed with the scripted macro strips, clock tree built with 2,146 hold buffers and globally routed without overflow with 753 more (``make pnr-rsp_router``). After global routing the flow reports +205 ps worst setup slack and +17 ps worst hold slack. Detailed routing was stopped twice by the out-of-memory killer of the shared build machine during its first pass, at 12.3 GB halfway through it and at 13.9 GB after 70% of it with 7,352 violations open
-   * - Request agent (``imd_req_agent``)
-     - 193,546
+     - Routed clean at both corners with the scripted macro strips (see the layout table). Detailed routing peaks at 15.8 GB and the whole layout takes 53 minutes, so it must run alone on a 24 GB machine
+   * - Request agent coalescer with the lane check (``imd_req_coalesce``)
+     - 50,816
+     - 0
+     - Not laid out
+   * - Request agent lane images (``imd_req_image``)
+     - 36,384
+     - 0
+     - Not laid out
+   * - Request agent gather stage (``imd_req_gather``)
+     - 28,062
+     - 0
+     - Not laid out
+   * - Request agent reassembler (``imd_req_reassemble``)
+     - 56,386
      - 11
-     - Past 60,000 cells. Its kept submodules are the coalescer with the lane images (66,082 cells of its own, past 60,000 alone), its address check (24,058) and gather stage (27,981), and the reassembler (54,665 of its own) with its context FIFO (2,811). The tracker and the rest of the agent hold 17,949. The lane images must be kept as a module of their own before the coalescer fits
+     - Not laid out
+   * - Request agent tracker (``imd_req_tracker``)
+     - 8,524
+     - 0
+     - Not laid out
+   * - Request agent send stage (``imd_req_send``)
+     - 12,618
+     - 0
+     - Not laid out
+   * - Request agent's own logic (issue skid register, copy count, in-flight counts, reports)
+     - 7,561
+     - 0
+     - Belongs to no part, so it is not laid out
 
 Stitched netlist
 ================

@@ -1401,6 +1401,7 @@ core's registers with +772.1 ps (``make synth-target_core``) and the
 ordered flit head's registers with +416.7 ps
 (``make synth-target_flit_ordered``).
 
+
 The load decode compares each pair of lanes once (496 word compares). The
 leader of each word, the lowest eligible lane of each bank and the lowest
 partial-word leader are one-hot picks with a prefix OR of logarithmic

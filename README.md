@@ -83,7 +83,7 @@ Figures from `make ci` unless another target is named.
 
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
-| Uncontended 128 B `dsm.ld`, command beat to last lane | 30 cycles at 2, 8 and 16 SMs | 28 cycles at 4 SMs (2, 7, 8 and 16 SMs not run on the present RTL) | `make test-top` (`latency`) |
+| Uncontended 128 B `dsm.ld`, command beat to last lane | 30 cycles at 2, 8 and 16 SMs | 28 cycles at 4 SMs | `make test-top` (`latency`) |
 | All-to-all 128 B stores, 16 SMs, local traffic on half the bank cycles, worst SM | 75% of 32 B/cycle | 76.5% (mean 79.0%) | `make test-top` (`alltoall`) |
 | Permutation stores, 16 SMs | 90% | 100% | `make test-top` (`permutation`) |
 | `cbar`, 16 SMs arriving together, last arrive to release beat | 20 cycles | 18 (1 warp per block), 13 (16 warps) | `make test-top` (`cbar_latency`) |
@@ -91,16 +91,16 @@ Figures from `make ci` unless another target is named.
 | 16 KiB unicast copy counted into a barrier on its banks, against uncounted | 90% | 29.63 against 29.90 B/cycle (99.1%) at 2, 4, 8 and 16 SMs, 29.57 against 29.84 at 7 SMs with 16 banks | `make test-top` (`copy_bandwidth`) |
 | 16 KiB multicast tile counted into each destination's barrier, against uncounted | 90% | 29.41 against 29.68 B/cycle to each of 4 SMs at 16 SMs (99.1%), 99.1% at 2, 4 and 7 SMs | `make test-top` (`copy_tile`) |
 | 64 KiB multicast copy to 15 SMs at 16 SMs, and to 3 SMs at 4 SMs | none stated | 31.22 and 31.40 B/cycle to each | `make test-top` (`copy_bandwidth`) |
-| Lines, branches, cover points, 4-SM top-level tests | 90%, 90%, all | 99.7%, 98.5%, 95 of 95 (72 tests) | `make coverage` |
-| Mutants | 30, at most 2 waived | 30 rows: 25 killed by their tests, M03, M12 and M14 proved equivalent by eqy, M05 and M09 waived | `make mutants` |
+| Lines, branches, cover points, 4-SM top-level tests | 90%, 90%, all | 99.6%, 98.5%, 95 of 95 (72 tests) | `make coverage` |
+| Mutants | 30, at most 2 waived | 38 rows (30 drawn, 8 written for the design review's faults): 33 killed by their tests, M03, M12 and M14 proved equivalent by eqy, M05 and M09 waived | `make mutants` |
 | Message and bank pipeline models | no error | 569,179 and 591,539 states, no error, and each of 8 faulty copies of the pipeline model fails | `make model` |
-| CI | half an hour | 467 passed, 0 failed, 18 min wall and 8,317 CPU-s with 8 jobs (not measured on 2 cores) | `make ci` |
+| CI | half an hour | 473 passed, 0 failed, 19 min wall and 6,892 CPU-s with 8 jobs (not measured on 2 cores) | `make ci` |
 | Control outputs known after reset from X | every output | every unit, and the stitched 4-SM block, of an earlier RTL | `make xstart`, `make xstart-top` |
 | Stitched 4-SM block, glue buffered, node 0 with both routers, control and cluster barrier, worst setup at WC and hold at BC | no negative slack | −1,639.5 ps (transaction barriers to the target's warp head), +3.6 ps | `make timing-block` |
 | Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) of an earlier RTL | `make gate-test`, `make gate-test-units` |
 | Cluster barrier alone, last arrival to release, 16 SMs | 12-cycle budget | 2 cycles | `make test-cbar` |
 
-Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%, except the target's bank grant loop, whose split the target document gives). Cells exclude RAM macros. Every unit needs 190 ps of slack. Each figure is from one run of its make target. The response router was synthesized before their last change, so their figures are of the version before it.
+Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%, except the target's bank grant loop, whose split the target document gives). Cells exclude RAM macros. Every unit needs 190 ps of slack. Each figure is from one run of its make target. The response router was synthesized before its last change, so its figures are of the version before it.
 
 | Unit | Instances | Cells | Worst setup slack | Make target |
 |---|---|---|---|---|
@@ -134,7 +134,10 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast
 | Scope unit | 6,573 | +127.9 | +41.2 | +260.6 | +36.2 | pass | `make pnr-scope` |
 | Target: local response lanes | 21,955 | +234.5 | +30.0 | +307.4 | +33.1 | pass | `make pnr-target_lrsp_lanes` |
 | Target: local response slots | 14,977 | +125.4 | +21.1 | +263.8 | +30.5 | pass | `make pnr-target_lrsp_slots` |
-| Response router | 24,741 | | | | | fails in detailed routing, see known issues | `make pnr-rsp_router` |
+| Target: arbiter, under the grant loop split | 9,704 | +5.9 | +35.1 | +336.9 | +26.7 | pass | `make pnr-target_arb` |
+| Atomic unit | 12,661 | +77.5 | +43.6 | +270.2 | +29.0 | pass | `make pnr-atomic` |
+| Response router | 24,741 | +217.4 | +24.9 | +295.6 | +23.8 | pass | `make pnr-rsp_router` |
+| Request agent: completion merge | 3,696 | −659.9 | +64.7 | −434.4 | +48.1 | fails setup at its part ports | `make pnr-req_done` |
 | Every other unit and target part | | | | | | not run on the present RTL and SDC | `make pnr` |
 
 ## Known issues
@@ -145,10 +148,10 @@ Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI 
 - The warp head doubled to 263,769 cells at 16 SMs (`make synth-target_warp`) when its load decode was registered in two entries and its bank offers were split into four parts, each with its own hold compare.
 - The request router has +112.7 ps (`make synth-req_router`), short of 190 ps after two attempts, on the path from a multicast stage's registers through the allocation and the fork into the stage's age register.
 - The control unit (+164.7 ps, the ECC injection outputs) is short of 190 ps.
-- One gate of glue is left between units: the request agent's own-rank hold closes the local port and the bulk engine's reads in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (the interface document lists the glue). On the stitched 4-SM netlist of the RTL before the target's grant, warp and response changes and the glue moves, with the glue buffered and nodes 1 to 3 emptied, the worst setup slack is −1,639.5 ps at WC, from the transaction barriers' `busy_o` through the target's arbiter into its warp head, and the worst hold slack is +3.6 ps at BC (`make timing-block`). Nodes 1 to 3 need more memory than a build machine can spare, the worst crossing between the other units is hidden behind that path, and the present RTL has not been stitched.
+- One gate of glue is left between units: the request agent's own-rank hold closes the local port and the bulk engine's reads in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (the interface document lists the glue). On the stitched 4-SM netlist of the RTL before the target's arbiter, parts, warp and glue changes, with the glue buffered and nodes 1 to 3 emptied, the worst setup slack is −1,639.5 ps at WC, from the transaction barriers' `busy_o` through the target's arbiter into its warp head, and the worst hold slack is +3.6 ps at BC (`make timing-block`). Nodes 1 to 3 need more memory than a build machine can spare, the worst crossing between the other units is hidden behind that path, and the present RTL has not been stitched.
 - No 16-SM block is stitched, so no crossing of the default build is timed.
-- Only the cluster barrier, the scope unit and the target's local response lanes and slots are laid out with the present RTL and SDC. The response router's macros are placed by script in strips with pin channels for their hold buffers, and it is placed and globally routed without overflow, but its detailed routing grew to 13.9 GB in the first pass and was stopped twice by the out-of-memory killer of the shared build machine (`make pnr-rsp_router`). The request router has the same floorplan and is not laid out.
-- The request agent (193,546 cells at 4 SMs) is not split, so it is past the 60,000 cells a build machine can lay out.
+- Only the cluster barrier, the scope unit, the response router, the atomic unit and the target's arbiter and local response lanes and slots are laid out with the present RTL and SDC. The response router's detailed routing needs 15.8 GB (`make pnr-rsp_router`), so it must run alone on a 24 GB machine. The request router has the same floorplan and is not laid out.
+- The request agent is laid out as seven parts, but six of them have paths from an input to an output at their part ports, the agent's same-cycle handshakes between its parts, and miss the boundary budget by 456 to 753 ps before placement (`make synth-req_coalesce` and the other parts, the request agent document lists the ports). The smallest, `req_done`, is routed without DRC violations and fails setup by 659.9 ps at WC on that path (`make pnr-req_done`).
 - `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` last ran on an earlier RTL.
 - Dependent integer atomics on one word run at about one per 1.7 cycles (`make test-target`, `forwarding`), below the one per cycle the target document states.
 - The router (2 ports, depths 12 and 9) and scope unit (2 SMs, depth 10) proofs are bounded, because neither PDR nor deeper checks finished in minutes (`make formal`).
