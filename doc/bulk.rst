@@ -36,10 +36,13 @@ only the start word and the mask of active 16-byte chunks, and
 port. The read waits in an output register until the multiplexer takes it.
 
 Each read pushes a descriptor (copy, destination mask, sector, the eight
-active 16-byte chunks, last packet) into a four-entry queue, and the read
-data comes back in order into a four-entry packet buffer. A read is issued
+active 16-byte chunks, last packet) into a five-entry queue, and the read
+data comes back in order into a five-entry packet buffer. A read is issued
 only while the descriptor queue has room, so the buffer always takes the
-response and the local port never waits on the engine. The sender emits
+response and the local port never waits on the engine. The buffer keeps
+the low and high halves of each packet in two FIFOs of 2,560 bits and the
+poison bits in a third, because the flow refuses a memory above 4,096
+bits and five whole packets hold 5,120. The sender emits
 the flits of the head packet that hold at least one chunk, one per cycle,
 through a link register, and marks ``copy_last`` on the last flit of the
 last packet.
@@ -70,9 +73,10 @@ also feed logic inside the engine (``cmd_ready_o``, ``read_valid_o``,
 that drives only the port, and ``copy_busy_o`` has a register of its own
 instead of an inverter on the free flags. The copies carry ``keep`` so
 that synthesis does not merge them with their originals. ``make
-synth-bulk`` at 16 SMs maps the engine to 32,129 cells and 5,907 flops
-with +207.2 ps of setup slack before placement, on the path from the
-shared completion status flop through one buffer to a lane of ``done_o``.
+synth-bulk`` at 16 SMs maps the engine to 38,415 cells and 7,034 flops,
+with no RAM macro and no memory above 2,560 bits, and gives +207.2 ps of
+setup slack before placement, on the path from the shared completion
+status flop through one buffer to a lane of ``done_o``.
 
 Completion
 ==========
@@ -142,10 +146,19 @@ Local port and request link
 ===========================
 
 ``imd_lmem_mux`` merges the SM's local port and the packet reads into the
-target's local port, rotating when both wait, and keeps an eight-entry
-owner FIFO so each response goes back to its requester in order. Both
-requesters wait while an own-rank flit is between the ports, and neither is
-accepted while the owner FIFO is full.
+target's local port, rotating when both wait, and keeps an owner FIFO so
+each response goes back to its requester in order. Both requesters wait
+while an own-rank flit is between the ports, and neither is accepted while
+the owner FIFO is full. The FIFO holds one entry for each cycle of the
+local round trip (``LocalRoundTrip`` in ``imd_node``) and one more,
+because a response frees its entry only in the next cycle. The round trip
+runs from the merge taking a request to the target's response. It is six
+cycles for a request alone and eight within a stream of one local warp
+per cycle, as measured in ``share_drop`` (``make test-top
+TOP_CONFIGS=4sm_64k TOP_ONLY=share_drop``) with a probe on the merge that
+the testbench does not keep, so the FIFO holds nine entries. With eight,
+the FIFO filled under the test's local flood, and the gaps in the local
+stream let remote stores take bank cycles at a remote share of 0.
 
 The merged request enters a two-entry FIFO whose output drives the
 target's local port, so the port is driven from registers and the ready
@@ -178,27 +191,42 @@ flit and a credit.
 Throughput
 ==========
 
-The packet buffer keeps four reads in flight, which covers a local read
-latency of up to 12 cycles at one flit per cycle, counted from the read
+The packet buffer keeps five reads in flight, which covers a local read
+latency of up to 16 cycles at one flit per cycle, counted from the read
 register to the response. The read register and the local port FIFO add
 one cycle each to that latency, and the link register one cycle to every
-flit. The top-level test ``bulk_rate`` (``make test-top
-TOP_ONLY=bulk_rate``) measures a 16 KiB copy from command acceptance to
-the completion beat.
+flit. The top-level test ``bulk_rate`` measures a 16 KiB copy from
+command acceptance to the completion beat.
 
 .. list-table:: Measured copy rate, 16 KiB, in bytes per cycle (target 28.8)
    :header-rows: 1
-   :widths: 40 20 20
+   :widths: 34 18 12 36
 
    * - Copy
      - Build
      - Rate
+     - Make target
    * - Unicast to an idle SM
      - 4 SMs, 64 KiB
-     - 30.2
+     - 29.8
+     - ``make test-top TOP_CONFIGS=4sm_64k``
    * - Multicast to the 3 other SMs
      - 4 SMs, 64 KiB
-     - 30.1
+     - 29.6
+     - ``make test-top TOP_CONFIGS=4sm_64k``
+   * - Unicast to an idle SM
+     - 7 SMs, 96 KiB, 16 banks
+     - 29.7
+     - ``make test-top TOP_CONFIGS=7sm_96k``
+   * - Multicast to the 6 other SMs
+     - 7 SMs, 96 KiB, 16 banks
+     - 29.6
+     - ``make test-top TOP_CONFIGS=7sm_96k``
+
+With four reads in flight, the 7-SM unicast ran at 28.2 bytes per cycle
+once the target's warp decode register had added a cycle to every local
+read (``make test-top TOP_CONFIGS=7sm_96k TOP_ONLY=bulk_rate``). That
+build has 16 banks, where a packet read takes two bank cycles.
 
 ``bulk_rate`` has not been run on the 16-SM build. There, ``copy_bandwidth``
 (``make test-top TOP_CONFIGS=16sm_256k TOP_ONLY=copy_bandwidth``) measured

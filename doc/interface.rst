@@ -716,6 +716,14 @@ included. A write response carries zero data. A lane that is inactive,
 out of range or poisoned returns zero data. The local port does not
 check the live state, because the memory is the SM's own.
 
+The node keeps up to nine local requests and packet reads of its bulk
+engine outstanding, which covers the local round trip of a stream of one
+request per cycle. That count therefore never closes the local port
+while the SM takes every response in the cycle it is valid, although the
+port can still wait on the banks, for example behind a warp whose lanes
+need more than one wave. While a bulk copy reads, the local port and the
+copy's packet reads take turns.
+
 Lanes of one write that meet on one word are merged byte by byte, the
 higher lane winning where both enable a byte, and the merged bytes are
 written in one bank cycle. No access ever sees the bytes of one such
@@ -1845,7 +1853,8 @@ beat of any other instruction is taken one cycle after it is first
 presented.
 The copy reads its source in 128-byte packets through its target's local
 queue, so it reads behind every earlier write of the SM to its own
-memory, whichever port that write took. It sends the packets on the bulk
+memory, whichever port that write took. The node keeps up to five packet
+reads ahead of the flits it sends. It sends the packets on the bulk
 channel. Every destination packet of 128 bytes is sent as up to four
 flits, each with the byte mask of the 16-byte chunks it carries, and the
 last flit of the copy is marked. The source and destination offsets may

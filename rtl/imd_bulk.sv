@@ -54,7 +54,7 @@ module imd_bulk
   localparam int unsigned EndW = OffsetW + 1;
   localparam int unsigned MaxCopyBytes = 64 * 1024;
   localparam int unsigned PacketBytes = 128;
-  localparam int unsigned Packets = 4;
+  localparam int unsigned Packets = 5;
 
   typedef enum logic [2:0] {
     CopyFree    = 3'd0,

@@ -5,7 +5,7 @@ module imd_bulk_send
 #(
   parameter type         req_flit_t = imd_pkg::req_flit_t,
   parameter type         lmem_rsp_t = imd_pkg::lmem_rsp_t,
-  parameter int unsigned Packets    = 4
+  parameter int unsigned Packets    = 5
 ) (
   input  logic                     clk,
   input  logic                     rst_n,
@@ -36,6 +36,7 @@ module imd_bulk_send
 );
 
   localparam int unsigned CountW = $clog2(Packets + 1);
+  localparam int unsigned HalfLanes = Lanes / 2;
 
   typedef struct packed {
     logic [CopyW-1:0]    copy;
@@ -48,19 +49,24 @@ module imd_bulk_send
     logic [BarrierW-1:0] txbar;
   } desc_t;
 
-  // Data and poison sit in separate FIFOs so the data array stays within one 4-Kbit memory
-  typedef logic [Lanes-1:0][31:0] packet_t;
+  // Keep each half of the packet data, and the poison, in its own FIFO, so that no array is
+  // larger than the flow's 4,096-bit memory limit
+  typedef logic [HalfLanes-1:0][31:0] half_t;
 
   desc_t              desc_push;
   desc_t              desc;
   logic               desc_valid;
   logic               desc_pop;
   logic [CountW-1:0]  desc_count;
-  packet_t            packet;
+  half_t              packet_low;
+  half_t              packet_high;
   logic [Lanes-1:0]   poison;
   logic               packet_valid;
+  logic               high_valid;
   logic               packet_push_ready;
+  logic               high_push_ready;
   logic [CountW-1:0]  packet_count;
+  logic [CountW-1:0]  high_count;
   logic [1:0]         flit_q;
   logic [3:0]         flit_used;
   logic [3:0]         flit_left;
@@ -105,18 +111,33 @@ module imd_bulk_send
 
   // Keep read data; a descriptor reserves its entry, so a response always fits
   imd_fifo #(
-    .entry_t(packet_t),
+    .entry_t(half_t),
     .Depth(Packets)
-  ) u_packet (
+  ) u_packet_low (
     .clk(clk),
     .rst_n(rst_n),
     .push_valid_i(read_valid_i),
     .push_ready_o(packet_push_ready),
-    .push_data_i(read_i.data),
+    .push_data_i(read_i.data[0+:HalfLanes]),
     .pop_valid_o(packet_valid),
     .pop_ready_i(desc_pop),
-    .pop_data_o(packet),
+    .pop_data_o(packet_low),
     .count_o(packet_count)
+  );
+
+  imd_fifo #(
+    .entry_t(half_t),
+    .Depth(Packets)
+  ) u_packet_high (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push_valid_i(read_valid_i),
+    .push_ready_o(high_push_ready),
+    .push_data_i(read_i.data[HalfLanes+:HalfLanes]),
+    .pop_valid_o(high_valid),
+    .pop_ready_i(desc_pop),
+    .pop_data_o(packet_high),
+    .count_o(high_count)
   );
 
   imd_fifo #(
@@ -166,7 +187,7 @@ module imd_bulk_send
     flit_next.txbar     = desc.txbar;
     flit_next.copy      = desc.copy;
     flit_next.copy_last = desc.last && flit_final;
-    flit_next.data      = packet[8*flit+:8];
+    flit_next.data      = flit[1] ? packet_high[8*flit[0]+:8] : packet_low[8*flit[0]+:8];
     for (int unsigned chunk = 0; chunk < 2; chunk++) begin
       flit_next.byte_en[16*chunk+:16] = {16{desc.chunks[2*flit+chunk]}};
     end
@@ -228,9 +249,15 @@ module imd_bulk_send
 
 `ifndef SYNTHESIS
   packet_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid_i |-> packet_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   read_valid_i |-> packet_push_ready && high_push_ready);
   data_follows_desc_a :
   assert property (@(posedge clk) disable iff (!rst_n) packet_count <= desc_count);
+  halves_in_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   high_count == packet_count && high_valid == packet_valid);
+  packets_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(desc_count) <= int'(Packets));
   desc_has_bytes_a :
   assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> desc.chunks != '0);
   flit_has_bytes_a :
