@@ -309,7 +309,7 @@ mutants`` runs each against the row's test.
        at their ports 2 cycles apart either way and in the same cycle,
        with compares that match the old value, the stored value or
        neither, full and partial stores). It fails on mutant M34, whose
-       hold ignores the offer registers, and on M35, whose warp head
+       hold ignores the offer registers, and on M48, whose warp head
        does not hold for an operation reading its banks
    * - 24
      - A load corrects a single-bit error in w and queues a scrub holding
@@ -355,8 +355,8 @@ mutants`` runs each against the row's test.
        store offered on every head in the same cycle and the banks
        checked for exactly the stores whose own pool had room). It fails
        on mutant M40, whose pools compute their room from the count
-       before the cycle's reservation, and on M38, whose flit heads all
-       reserve against the ordered pool's count
+       before the cycle's reservation, and on M45, whose own-rank flit head
+       counts the ordered pool's freed slots as its own
    * - 27
      - Outputs arrive within 20% of the period and inputs may use the
        other 80%, so a crossing between two units leaves nothing for the

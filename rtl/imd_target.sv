@@ -101,7 +101,7 @@ module imd_target
   logic                                                                local_valid;
   local_entry_t                                                        local_head;
   logic                                                                local_pop;
-  logic                                                                local_free;
+  logic                                                                wait_free;
   logic                                                                own_queue_valid;
   logic                                                                own_peek;
   logic                                                                own_take;
@@ -141,6 +141,10 @@ module imd_target
   logic         [          RspSources-1:0]                             flit_demand;
 
   // Local warp head
+  logic                                                                warp_ready;
+  logic                                                                warp_alloc;
+  logic         [               SlotW-1:0]                             warp_alloc_slot;
+  logic                                                                warp_alloc_write;
   logic         [               Lanes-1:0]                             warp_range;
   logic         [               Lanes-1:0]                             warp_wait;
   logic         [               Lanes-1:0][      LaneW-1:0]            warp_leader;
@@ -155,7 +159,6 @@ module imd_target
   logic         [               Lanes-1:0]                             warp_read_lanes;
   logic         [               Lanes-1:0][      BankW-1:0]            warp_lane_banks;
   logic         [               SlotW-1:0]                             warp_read_slot;
-  logic                                                                warp_retire;
   logic                                                                warp_written;
   logic         [               SlotW-1:0]                             warp_written_slot;
   err_event_t                                                          warp_reject;
@@ -272,16 +275,16 @@ module imd_target
   );
 
   // One local entry is served at a time, in order. Own-rank flits follow each other into their
-  // head, which holds one behind the flit it serves, and a warp or a wait starts once the own-rank
-  // head is no longer busy.
-  assign local_free = (!warp_busy || warp_retire) && (!wait_busy || wait_retire);
+  // head, which holds one behind the flit it serves, and warps follow each other through the warp
+  // head's decode register. Any other entry starts once the heads before it are empty.
+  assign wait_free = !wait_busy || wait_retire;
   assign own_peek = init_done && local_valid && local_head.kind == LocalFlit;
-  assign own_queue_valid = own_peek && local_free;
+  assign own_queue_valid = own_peek && wait_free && !warp_busy;
   assign own_take = own_queue_valid && flit_ready[OwnQueue];
-  assign warp_load = init_done && local_valid && local_head.kind == LocalWarp && local_free
-                     && !flit_busy[OwnQueue] && lrsp_ready;
-  assign wait_load = init_done && local_valid && local_head.kind == LocalWait && local_free
-                     && !flit_busy[OwnQueue];
+  assign warp_load = init_done && local_valid && local_head.kind == LocalWarp && wait_free
+                     && !flit_busy[OwnQueue] && warp_ready;
+  assign wait_load = init_done && local_valid && local_head.kind == LocalWait && wait_free
+                     && !warp_busy && !flit_busy[OwnQueue];
   assign local_pop = own_take || warp_load || wait_load;
 
   // Flit heads
@@ -414,12 +417,17 @@ module imd_target
       .clk(clk),
       .rst_n(rst_n),
       .node_id_i(node_id_i),
-      .load_i(warp_load),
+      .ready_o(warp_ready),
+      .push_i(warp_load),
       .req_i(lmem_req_t'(local_head.payload[$bits(lmem_req_t)-1:0])),
-      .slot_index_i(lrsp_slot),
-      .load_range_o(warp_range),
-      .load_wait_o(warp_wait),
-      .load_leader_o(warp_leader),
+      .alloc_o(warp_alloc),
+      .alloc_slot_o(warp_alloc_slot),
+      .alloc_write_o(warp_alloc_write),
+      .alloc_range_o(warp_range),
+      .alloc_wait_o(warp_wait),
+      .alloc_leader_o(warp_leader),
+      .rsp_valid_i(lmem_rsp_valid_o),
+      .rsp_ready_i(lmem_rsp_ready_i),
       .plain_banks_o(warp_banks),
       .rows_o(warp_rows),
       .plain_write_o(warp_write),
@@ -436,7 +444,6 @@ module imd_target
       .read_lanes_o(warp_read_lanes),
       .lane_banks_o(warp_lane_banks),
       .read_slot_o(warp_read_slot),
-      .retire_o(warp_retire),
       .written_o(warp_written),
       .written_slot_o(warp_written_slot),
       .reject_o(warp_reject),
@@ -452,8 +459,8 @@ module imd_target
       .rst_n(rst_n),
       .ready_o(lrsp_ready),
       .alloc_slot_o(lrsp_slot),
-      .alloc_i(warp_load),
-      .alloc_write_i(local_head.payload[$bits(lmem_req_t)-1]),
+      .alloc_i(warp_alloc),
+      .alloc_write_i(warp_alloc_write),
       .alloc_range_i(warp_range),
       .alloc_wait_i(warp_wait),
       .alloc_leader_i(warp_leader),
@@ -714,7 +721,8 @@ module imd_target
   );
 
   // The bulk head has no response slot, only the bulk head retires copies, a second faulty word
-  // is counted before the event is chosen, and the atomic pipeline counts its own corrections
+  // is counted before the event is chosen, the atomic pipeline counts its own corrections, and
+  // the warp head keeps its own count of local response slots
   logic unused_queue_outputs;
   assign unused_queue_outputs = ^{flit_slot_head[BulkQueue], flit_read_valid[BulkQueue],
                                   flit_read_words[BulkQueue], flit_group[BulkQueue],
@@ -723,7 +731,7 @@ module imd_target
                                   flit_source[OwnQueue], flit_pending_ops[OrderedQueue],
                                   flit_pending_ops[OwnQueue], node_cfg_i.rank, node_cfg_i.size,
                                   node_cfg_i.warps, node_cfg_i.rank_map, flit_read_slot[BulkQueue],
-                                  flit_slot_index[BulkQueue]};
+                                  flit_slot_index[BulkQueue], lrsp_ready, lrsp_slot};
 
   assign idle_o = init_done && ingress_empty
                   && flit_busy == '0 && !warp_busy && source_empty == '1 && lrsp_empty
@@ -769,6 +777,9 @@ module imd_target
                                                    == flit_slot_index[source]);
     end
   end
+  local_slot_reserved_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   warp_alloc |-> lrsp_ready && lrsp_slot == warp_alloc_slot);
 `endif
 
 endmodule

@@ -8,7 +8,8 @@ PNR_UNITS ?= cbar scope ctrl bulk txbar mcast req_router rsp_router $(PNR_TARGET
 # one of them, named txbar.
 TARGET_PARTS := target_banks target_ingress target_flit_ordered target_flit_bulk \
   target_flit_own target_rsp_ordered target_rsp_own target_bulk target_arb target_core \
-  target_merge atomic target_lrsp_slots target_lrsp_lanes target_warp
+  target_merge atomic target_lrsp_slots target_lrsp_lanes target_warp_load target_warp_head \
+  target_warp_picks
 PNR_TARGET_PARTS = $(filter-out $(PNR_TOO_LARGE),$(TARGET_PARTS))
 
 # The request agent is laid out as its kept submodules, the lane images among them
@@ -17,8 +18,7 @@ PNR_REQ_AGENT_PARTS := req_coalesce req_image req_gather req_reassemble req_trac
 
 # Units past about 60,000 cells, which need more memory than one build machine has. They fail
 # make pnr until they are split into parts that are laid out alone.
-PNR_TOO_LARGE := target_warp
-PNR_CELLS_target_warp := 101,746
+PNR_TOO_LARGE :=
 
 # Run the flow with one job, as make synth does
 PNR_FLOW = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
