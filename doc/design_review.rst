@@ -355,7 +355,7 @@ mutants`` runs each against the row's test.
        store offered on every head in the same cycle and the banks
        checked for exactly the stores whose own pool had room). It fails
        on mutant M40, whose pools compute their room from the count
-       before the cycle's reservation, and on M38, whose flit heads all
+       before the cycle's reservation, and on M45, whose flit heads all
        reserve against the ordered pool's count
    * - 27
      - Outputs arrive within 20% of the period and inputs may use the

@@ -864,13 +864,13 @@ testbenches stop at their first failure in these runs
 (``TB_ARGS=+stop_on_fail``), so a killed row does not run the rest of
 the testbench.
 
-Rows M34 to M40 (but M36), M43 and M44 are written by hand beside the
+Rows M34, M35, M37, M39, M40, M43, M44 and M45 are written by hand beside the
 drawn rows. Each takes out one part of a fix of the bank pipeline review
 (rows 23 to 26 of the design review) or of the handling of a local warp
 granted in part, and runs only the target test that covers it, named by
 ``TB_ARGS=+test=<task>``, so a row costs one 4-SM target build. That
 ``TB_ARGS`` replaces ``+stop_on_fail``, which a run of one test does not
-need. The table holds 38 rows, 30 drawn and 8 written by hand. M38 is
+need. The table holds 38 rows, 30 drawn and 8 written by hand. M45 is
 caught by the testbench's own check of the stores in the banks in the
 rounds with the pools at different distances from full, and M40 by the
 slot ring's assertion ``room_matches_count_a``.
