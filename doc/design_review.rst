@@ -355,8 +355,8 @@ mutants`` runs each against the row's test.
        store offered on every head in the same cycle and the banks
        checked for exactly the stores whose own pool had room). It fails
        on mutant M40, whose pools compute their room from the count
-       before the cycle's reservation, and on M45, whose own-rank flit head
-       counts the ordered pool's freed slots as its own
+       before the cycle's reservation, and on M45, whose flit heads all
+       count the ordered pool's freed slots as their own
    * - 27
      - Outputs arrive within 20% of the period and inputs may use the
        other 80%, so a crossing between two units leaves nothing for the
