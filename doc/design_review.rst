@@ -356,7 +356,7 @@ mutants`` runs each against the row's test.
        checked for exactly the stores whose own pool had room). It fails
        on mutant M40, whose pools compute their room from the count
        before the cycle's reservation, and on M45, whose flit heads all
-       reserve against the ordered pool's count
+       count the ordered pool's freed slots as their own
    * - 27
      - Outputs arrive within 20% of the period and inputs may use the
        other 80%, so a crossing between two units leaves nothing for the
