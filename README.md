@@ -100,12 +100,14 @@ Figures from `make ci` unless another target is named.
 | Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) of an earlier RTL | `make gate-test`, `make gate-test-units` |
 | Cluster barrier alone, last arrival to release, 16 SMs | 12-cycle budget | 2 cycles | `make test-cbar` |
 
-Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%, except the target's bank grant loop, whose split the target document gives). All figures are from one run of `make synth`, which synthesizes the target as its parts and took 27 minutes with `make -j3`. Cells exclude RAM macros. Every unit needs 190 ps of slack.
+Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%, except the target's bank grant loop, whose split the target document gives). All figures are from one run of `make synth`, which synthesizes the target as its parts and took 27 minutes with `make -j3`, but for the target's warp parts and the bulk engine, which were synthesized after their last change with `make synth-UNIT` into the same work folder. Cells exclude RAM macros. Every unit needs 190 ps of slack.
 
 | Unit | Instances | Cells | Worst setup slack | Worst path |
 |---|---|---|---|---|
 | Request agent | 16 | 205,021 | +245.1 ps | error report register to `err_o` |
-| Target: warp head | 16 | 132,838 | −1,399.0 ps | `plain_grant_i` to `retire_o`, under the grant loop split |
+| Target: warp load decode and decode register | 16 | 54,534 | +251.1 ps | decode register to `entry_pending_o` |
+| Target: warp head register | 16 | 27,450 | −265.4 ps | `plain_grant_i` to the merge's operation offer register, under the split |
+| Target: warp bank offers, a quarter of the banks each | 64 | 44,875 | −127.7 ps | `plain_grant_i` to an offer lane register, under the split |
 | Target: arbiter | 16 | 9,704 | +80.5 ps | `plain_banks_i` to `plain_grant_o`, under the split |
 | Target: bank ports, scrub queue and error report | 16 | 12,052 | −34.1 ps | `plain_grant_i` to a bank port register, under the split |
 | Target: ordered and own-rank flit heads | 16 each | 8,335 | −364.2 ps | `op_grant_i` to the operation offer register, under the split |
@@ -118,11 +120,11 @@ Synthesis of the default build, 533 MHz, slow corner, before placement, with the
 | Request router, 16 ports, 2 channels | 1 | 340,221 | +112.7 ps | multicast stage register through the allocation to its age register |
 | Response router, 16 ports, 1 channel | 1 | 229,214 | +275.8 ps | output register to `out_flit_o` |
 | Multicast stage, with the router's row type | in the request router | 11,584 | +275.7 ps | stage register to `stage_flit_o` |
-| Bulk engine | 16 | 32,061 | +207.3 ps | completion register to `done_o` |
+| Bulk engine | 16 | 38,415 | +207.2 ps | completion register to `done_o` |
 | Scope unit | 16 | 9,166 | +195.9 ps | exit register to `posted_status_o` |
 | Control | 1 | 48,681 | +164.7 ps | ECC injection register to `ecc_inject_o` |
 | Cluster barrier | 1 | 2,222 | +271.3 ps | arrival register to `arrived_o` |
-| Whole block, each unit times its instances | | 11,446,738 cells, 1,307,698 flops, 42,675,200 RAM bits | | |
+| Whole block, each unit times its instances | | 13,606,738 cells, 1,379,858 flops, 42,675,200 RAM bits | | |
 
 Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast (BC) corners. A unit passes with every net routed, no DRC violation and no negative slack.
 
@@ -142,13 +144,13 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast
 
 Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing. No test fails today.
 
-- The target misses 533 MHz after two attempts at the offer, grant and bank stages. The grant loop (offer registers in the heads, grants in the arbiter, bank port registers in the core and the granted words cleared in the heads, in one cycle) needs about 2.2 ns with the wires at both crossings, and under its split in `syn/imd.sdc` the arbiter has +80.5 ps, the core −34.1 ps, the flit heads −364.2 to −505.3 ps and the warp head −1,399.0 ps from their grants, and the transaction barriers +7.3 ps at their operation offer (`make synth`). The warp head also has a path from `req_i` through its load decode to `load_wait_o`. The bank macros' read data has +157.0 ps, short of 190 ps by the macro's 218 ps clock-to-output time. The target document gives each part.
+- The target misses 533 MHz after two attempts at the offer, grant and bank stages. The grant loop (offer registers in the heads, grants in the arbiter, bank port registers in the core and the granted words cleared in the heads, in one cycle) needs about 2.2 ns with the wires at both crossings, and under its split in `syn/imd.sdc` the arbiter has +80.5 ps, the core −34.1 ps, the flit heads −364.2 to −505.3 ps and the warp head's parts −265.4 and −127.7 ps from their grants, and the transaction barriers +7.3 ps at their operation offer (`make synth`). The bank macros' read data has +157.0 ps, short of 190 ps by the macro's 218 ps clock-to-output time. The target document gives each part.
 - The request router has +112.7 ps (`make synth-req_router`), short of 190 ps after two attempts, on the path from a multicast stage's registers through the allocation and the fork into the stage's age register.
 - The control unit (+164.7 ps, the ECC injection outputs) is short of 190 ps, and the scope unit (+195.9 ps) and the ordered response slots (+199.0 ps) are within 10 ps of it (`make synth`).
 - One gate of glue is left between units: the request agent's own-rank hold closes the local port and the bulk engine's reads in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (the interface document lists the glue). On the stitched 4-SM netlist of the RTL before the target's arbiter, parts and glue changes, with the glue buffered and nodes 1 to 3 emptied, the worst setup slack is −1,639.5 ps at WC, from the transaction barriers' `busy_o` through the target's arbiter into its warp head, and the worst hold slack is +3.6 ps at BC (`make timing-block`). Nodes 1 to 3 need more memory than a build machine can spare, the worst crossing between the other units is hidden behind that path, and the present RTL has not been stitched.
 - No 16-SM block is stitched, so no crossing of the default build is timed.
 - Only the cluster barrier, the scope unit, the response router, the atomic unit and the target's arbiter, local response lanes and local response slots are laid out with the present RTL and SDC. The response router's detailed routing needs 15.8 GB (`make pnr-rsp_router`), so it must run alone on a 24 GB machine. The request router has the same floorplan and is not laid out. The target's bank macros part was stopped by the out-of-memory killer in detailed routing at 14.9 GB while other builds ran (`make pnr-target_banks`), and its bank port part needed a longer die edge for its registered ports and has not been laid out again (`make pnr-target_core`).
-- The target's warp head (131,374 cells at 16 SMs) is one part, past the 60,000 cells a build machine can lay out at 4 SMs.
+- The warp head doubled to 263,769 cells at 16 SMs (`make synth-target_warp`) when its load decode was registered in two entries and its bank offers were split into four parts, each with its own hold compare. The decode register adds one cycle to every local warp, so the local port merge holds nine requests and the bulk engine five packets.
 - The request agent is laid out as seven parts, but six of them have paths from an input to an output at their part ports, the agent's same-cycle handshakes between its parts, and miss the boundary budget by 456 to 753 ps before placement (`make synth-req_coalesce` and the other parts, the request agent document lists the ports). The smallest, `req_done`, is routed without DRC violations and fails setup by 659.9 ps at WC on that path (`make pnr-req_done`).
 - `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` last ran on an earlier RTL.
 - Dependent integer atomics on one word run at about one per 1.7 cycles (`make test-target`, `forwarding`), below the one per cycle the target document states.
