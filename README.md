@@ -149,7 +149,7 @@ Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI 
 - One gate of glue is left between units: the request agent's own-rank hold closes the local port and the bulk engine's reads in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (the interface document lists the glue). On the stitched 4-SM netlist of the RTL before the target's arbiter, parts and glue changes, with the glue buffered and nodes 1 to 3 emptied, the worst setup slack is −1,639.5 ps at WC, from the transaction barriers' `busy_o` through the target's arbiter into its warp head, and the worst hold slack is +3.6 ps at BC (`make timing-block`). Nodes 1 to 3 need more memory than a build machine can spare, the worst crossing between the other units is hidden behind that path, and the present RTL has not been stitched.
 - No 16-SM block is stitched, so no crossing of the default build is timed.
 - Only the cluster barrier, the scope unit, the response router, the atomic unit and the target's arbiter, bulk acknowledgments, local response lanes and local response slots are laid out with the present RTL and SDC. The response router's detailed routing needs 15.8 GB (`make pnr-rsp_router`), so it must run alone on a 24 GB machine. The request router has the same floorplan and is not laid out. The target's bank macros part was stopped by the out-of-memory killer in detailed routing at 14.9 GB while other builds ran (`make pnr-target_banks`), and its bank port part needed a longer die edge for its registered ports and has not been laid out again (`make pnr-target_core`).
-- The target's warp head (131,374 cells at 16 SMs) is one part, past the 60,000 cells a build machine can lay out at 4 SMs.
+- The target's warp head (132,838 cells at 16 SMs, `make synth`) is one part, past the 60,000 cells a build machine can lay out at 4 SMs (101,746, `make pnr-synth-target_warp`).
 - The request agent is laid out as seven parts, but six of them have paths from an input to an output at their part ports, the agent's same-cycle handshakes between its parts, and miss the boundary budget by 456 to 753 ps before placement (`make synth-req_coalesce` and the other parts, the request agent document lists the ports). The smallest, `req_done`, is routed without DRC violations and fails setup by 659.9 ps at WC on that path (`make pnr-req_done`).
 - `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` last ran on an earlier RTL.
 - Dependent integer atomics on one word run at about one per 1.7 cycles (`make test-target`, `forwarding`), below the one per cycle the target document states.
