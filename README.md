@@ -83,20 +83,20 @@ Figures from `make ci` unless another target is named.
 
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
-| Uncontended 128 B `dsm.ld`, command beat to last lane | 30 cycles at 2, 8 and 16 SMs | 28 cycles at 4 SMs | `make test-top` (`latency`) |
-| All-to-all 128 B stores, 16 SMs, local traffic on half the bank cycles, worst SM | 75% of 32 B/cycle | 76.5% (mean 79.0%) | `make test-top` (`alltoall`) |
+| Uncontended 128 B `dsm.ld`, command beat to last lane | 30 cycles at 2, 8 and 16 SMs | 28 cycles at 2, 4, 7, 8 and 16 SMs | `make test-top` (`latency`) |
+| All-to-all 128 B stores, 16 SMs, local traffic on half the bank cycles, worst SM | 75% of 32 B/cycle | 76.5% (mean 79.1%) | `make test-top` (`alltoall`) |
 | Permutation stores, 16 SMs | 90% | 100% | `make test-top` (`permutation`) |
 | `cbar`, 16 SMs arriving together, last arrive to release beat | 20 cycles | 18 (1 warp per block), 13 (16 warps) | `make test-top` (`cbar_latency`) |
-| Remote share under saturating local traffic, 1,000-cycle windows, 32 banks | 8,000 words at 4/16, 4,000 at 2/16 | 8,000, and 4,056 in the lowest window | `make test-top` (`share`) |
-| 16 KiB unicast copy counted into a barrier on its banks, against uncounted | 90% | 29.63 against 29.90 B/cycle (99.1%) at 2, 4, 8 and 16 SMs, 29.57 against 29.84 at 7 SMs with 16 banks | `make test-top` (`copy_bandwidth`) |
-| 16 KiB multicast tile counted into each destination's barrier, against uncounted | 90% | 29.41 against 29.68 B/cycle to each of 4 SMs at 16 SMs (99.1%), 99.1% at 2, 4 and 7 SMs | `make test-top` (`copy_tile`) |
-| 64 KiB multicast copy to 15 SMs at 16 SMs, and to 3 SMs at 4 SMs | none stated | 31.22 and 31.40 B/cycle to each | `make test-top` (`copy_bandwidth`) |
+| Remote share under saturating local traffic, 1,000-cycle windows, 32 banks | 8,000 words at 4/16, 4,000 at 2/16 | 8,000, and 4,048 in the lowest window | `make test-top` (`share`) |
+| 16 KiB unicast copy counted into a barrier on its banks, against uncounted | 90% | 29.57 against 29.84 B/cycle (99.1%) at 2, 4, 8 and 16 SMs, 29.52 against 29.79 at 7 SMs with 16 banks | `make test-top` (`copy_bandwidth`) |
+| 16 KiB multicast tile counted into each destination's barrier, against uncounted | 90% | 29.36 against 29.63 B/cycle to each of 4 SMs at 16 SMs (99.1%), 99.1% at 2, 4 and 7 SMs | `make test-top` (`copy_tile`) |
+| 64 KiB multicast copy to 15 SMs at 16 SMs, and to 3 SMs at 4 SMs | none stated | 31.21 and 31.39 B/cycle to each | `make test-top` (`copy_bandwidth`) |
 | Lines, branches, cover points, 4-SM top-level tests | 90%, 90%, all | 99.6%, 98.5%, 95 of 95 (72 tests) | `make coverage` |
 | Mutants | 30, at most 2 waived | 38 rows (30 drawn, 8 written for the design review's faults): 33 killed by their tests, M03, M12 and M14 proved equivalent by eqy, M05 and M09 waived | `make mutants` |
 | Message and bank pipeline models | no error | 569,179 and 591,539 states, no error, and each of 8 faulty copies of the pipeline model fails | `make model` |
-| CI | half an hour | 473 passed, 0 failed, 19 min wall and 6,892 CPU-s with 8 jobs (not measured on 2 cores) | `make ci` |
+| CI | half an hour | 484 passed, 0 failed, 14 min wall and 6,243 CPU-s with 8 jobs (not measured on 2 cores) | `make ci` |
 | Control outputs known after reset from X | every output | every unit, and the stitched 4-SM block, of an earlier RTL | `make xstart`, `make xstart-top` |
-| Stitched 4-SM block, glue buffered, node 0 with both routers, control and cluster barrier, worst setup at WC and hold at BC | no negative slack | −1,639.5 ps (transaction barriers to the target's warp head), +3.6 ps | `make timing-block` |
+| Stitched 4-SM block, glue buffered, node 0 with both routers, control and cluster barrier, worst setup at WC and hold at BC | no negative slack | −1,639.5 ps (transaction barriers to the target's warp head), +3.6 ps, of an earlier RTL | `make timing-block` |
 | Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) of an earlier RTL | `make gate-test`, `make gate-test-units` |
 | Cluster barrier alone, last arrival to release, 16 SMs | 12-cycle budget | 2 cycles | `make test-cbar` |
 
