@@ -147,11 +147,11 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast
 Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing. No test fails today.
 
 - The target misses 533 MHz after two attempts at the offer, grant and bank stages. The grant loop (offer registers in the heads, grants in the arbiter, bank port registers in the core and the granted words cleared in the heads, in one cycle) needs about 2.2 ns with the wires at both crossings, and under its split in `syn/imd.sdc` the arbiter has +80.5 ps, the core −34.1 ps, the flit heads −364.2 to −505.3 ps and the warp head's parts −265.4 and −127.7 ps from their grants, and the transaction barriers +7.3 ps at their operation offer (`make synth`). The bank macros' read data has +157.0 ps, short of 190 ps by the macro's 218 ps clock-to-output time. The target document gives each part.
-- The request router has +112.7 ps (`make synth-req_router`), short of 190 ps after two attempts, on the path from a multicast stage's registers through the allocation and the fork into the stage's age register.
+- The request router has +112.7 ps (`make synth`), short of 190 ps after two attempts, on the path from a multicast stage's registers through the allocation and the fork into the stage's age register.
 - The control unit (+164.7 ps, the ECC injection outputs) is short of 190 ps, and the scope unit (+195.9 ps) and the ordered response slots (+199.0 ps) are within 10 ps of it (`make synth`).
-- One gate of glue is left between units: the request agent's own-rank hold closes the local port and the bulk engine's reads in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (the interface document lists the glue). On the stitched 4-SM netlist of the RTL before the target's arbiter, parts and glue changes, with the glue buffered and nodes 1 to 3 emptied, the worst setup slack is −1,639.5 ps at WC, from the transaction barriers' `busy_o` through the target's arbiter into its warp head, and the worst hold slack is +3.6 ps at BC (`make timing-block`). Nodes 1 to 3 need more memory than a build machine can spare, the worst crossing between the other units is hidden behind that path, and the present RTL has not been stitched.
+- One gate of glue is left between units: the request agent's own-rank hold closes the local port and the bulk engine's reads in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (the interface document lists the glue). On the stitched 4-SM netlist of the RTL before the target's arbiter, parts, warp and glue changes, with the glue buffered and nodes 1 to 3 emptied, the worst setup slack is −1,639.5 ps at WC, from the transaction barriers' `busy_o` through the target's arbiter into its warp head, and the worst hold slack is +3.6 ps at BC (`make timing-block`). Nodes 1 to 3 need more memory than a build machine can spare, the worst crossing between the other units is hidden behind that path, and the present RTL has not been stitched.
 - No 16-SM block is stitched, so no crossing of the default build is timed.
-- Only the cluster barrier, the scope unit, the response router, the atomic unit and the target's arbiter, bulk acknowledgments, local response lanes and local response slots are laid out with the present RTL and SDC. The response router's detailed routing needs 15.8 GB (`make pnr-rsp_router`), so it must run alone on a 24 GB machine. The transaction barriers miss setup by 1.8 ps at WC on the operation offer that the grant loop split wants by 7% of the period (`make pnr-txbar`). The request router has the same floorplan as the response router and is not laid out. The target's bank macros part was stopped by the out-of-memory killer in detailed routing at 14.9 GB while other builds ran (`make pnr-target_banks`), and its bank port part needed a longer die edge for its registered ports and has not been laid out again (`make pnr-target_core`).
+- Only the units and parts in the layout table are laid out with the present RTL and SDC. The response router's detailed routing needs 15.8 GB (`make pnr-rsp_router`), so it must run alone on a 24 GB machine. The transaction barriers miss setup by 1.8 ps at WC on the operation offer that the grant loop split wants by 7% of the period (`make pnr-txbar`). The request router has the same floorplan as the response router and is not laid out. The target's bank macros part was stopped by the out-of-memory killer in detailed routing at 14.9 GB while other builds ran (`make pnr-target_banks`), and its bank port part needed a longer die edge for its registered ports and has not been laid out again (`make pnr-target_core`).
 - The warp head doubled to 263,769 cells at 16 SMs (`make synth-target_warp`) when its load decode was registered in two entries and its bank offers were split into four parts, each with its own hold compare. The decode register adds one cycle to every local warp, so the local port merge holds nine requests and the bulk engine five packets.
 - The request agent is laid out as seven parts, but six of them have paths from an input to an output at their part ports, the agent's same-cycle handshakes between its parts, and miss the boundary budget by 456 to 753 ps before placement (`make synth-req_coalesce` and the other parts, the request agent document lists the ports). The smallest, `req_done`, is routed without DRC violations and fails setup by 659.9 ps at WC on that path (`make pnr-req_done`).
 - `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` last ran on an earlier RTL.
