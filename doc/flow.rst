@@ -490,11 +490,7 @@ of the target's parts before placement.
    * - Target banks (``imd_target_banks``)
      - 13,476
      - 32
-     - Placed, clock tree built and globally routed without overflow (``make pnr-target_banks``), −944 ps setup slack at WC after global routing. Detailed routing reached 11 GB a tenth into its first pass without finishing
-   * - Target arbiter (``imd_target_arb``)
-     - 4,253
-     - 0
-     - Globally routed (``make pnr-target_arb``), −1,287 ps at WC. Detailed routing has not finished
+     - Placed, clock tree built and globally routed (``make pnr-target_banks``). Detailed routing was stopped by the out-of-memory killer at 14.9 GB, 80% into its second pass with 1,640 violations open, while other builds ran
    * - Target ingress queues (``imd_target_ingress``)
      - 48,926
      - 0
@@ -507,16 +503,8 @@ of the target's parts before placement.
      - 10,801 and 11,471
      - 0
      - Not laid out
-   * - Target bulk acknowledgments (``imd_target_bulk``)
-     - 2,663
-     - 0
-     - Not laid out
    * - Target response merge (``imd_target_merge``)
      - 754
-     - 0
-     - Not laid out
-   * - Atomic unit (``imd_atomic``)
-     - 12,499
      - 0
      - Not laid out
    * - Target warp load decode (``imd_target_warp_load``)
@@ -531,22 +519,14 @@ of the target's parts before placement.
      - 44,875
      - 0
      - Not laid out
-   * - Target local response slots (``imd_target_lrsp``)
-     - 80,852
+   * - Target bank ports, scrub queue and error report (``imd_target_core``)
+     - 12,052 at 16 SMs
      - 0
-     - Past 60,000 cells, and one module
-   * - Target's own logic (bank port multiplexers, scrub queue, error report)
-     - 10,788
-     - 0
-     - Belongs to no part, so it is not laid out
+     - At 10% utilization its registered ports needed 728.5 um of die edge against 536.2 um, so it is floorplanned at 5% (``make pnr-target_core``)
    * - Request router (``imd_router``, 4 ports, 2 channels, multicast)
      - 36,154
      - 96
      - Not laid out. Its macros are placed by the same script as the response router's, in 8 strips
-   * - Response router (``imd_rsp_router``, 4 ports, 1 channel)
-     - 24,741
-     - 84
-     - Routed clean at both corners with the scripted macro strips (see the layout table). Detailed routing peaks at 15.8 GB and the whole layout takes 53 minutes, so it must run alone on a 24 GB machine
    * - Request agent coalescer with the lane check (``imd_req_coalesce``)
      - 50,816
      - 0
