@@ -522,7 +522,7 @@ of the target's parts before placement.
    * - Target bank ports, scrub queue and error report (``imd_target_core``)
      - 12,052 at 16 SMs
      - 0
-     - At 10% utilization its registered ports needed 728.5 um of die edge against 536.2 um, so it is floorplanned at 5% (``make pnr-target_core``)
+     - At 10% utilization its registered ports needed 728.5 um of die edge against 536.2 um, so it is floorplanned at 5%. There it is routed without DRC violations but misses setup by 501.0 ps at WC and 72.1 ps at BC on the grant loop, and detailed routing takes 21.4 GB (``make pnr-target_core``)
    * - Request router (``imd_router``, 4 ports, 2 channels, multicast)
      - 36,154
      - 96

@@ -136,6 +136,7 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast
 | Target: local response slots | 14,977 | +125.4 | +21.1 | +263.8 | +30.5 | pass | `make pnr-target_lrsp_slots` |
 | Target: bulk acknowledgments | 3,016 | +193.5 | +24.2 | +289.5 | +33.4 | pass | `make pnr-target_bulk` |
 | Target: arbiter, under the grant loop split | 9,704 | +5.9 | +35.1 | +336.9 | +26.7 | pass | `make pnr-target_arb` |
+| Target: bank ports, scrub queue and error report, under the grant loop split | 11,819 | −501.0 | +56.6 | −72.1 | +36.3 | fails setup at both corners, from its grants | `make pnr-target_core` |
 | Atomic unit | 12,661 | +77.5 | +43.6 | +270.2 | +29.0 | pass | `make pnr-atomic` |
 | Transaction barriers | 9,497 | −1.8 | +27.9 | +70.2 | +30.4 | fails setup at WC, at its operation offer due by 7% | `make pnr-txbar` |
 | Response router | 24,741 | +217.4 | +24.9 | +295.6 | +23.8 | pass | `make pnr-rsp_router` |
@@ -151,7 +152,7 @@ Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI 
 - The control unit (+164.7 ps, the ECC injection outputs) is short of 190 ps, and the scope unit (+195.9 ps) and the ordered response slots (+199.0 ps) are within 10 ps of it (`make synth`).
 - One gate of glue is left between units: the request agent's own-rank hold closes the local port and the bulk engine's reads in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (the interface document lists the glue). On the stitched 4-SM netlist of the RTL before the target's arbiter, parts, warp and glue changes, with the glue buffered and nodes 1 to 3 emptied, the worst setup slack is −1,639.5 ps at WC, from the transaction barriers' `busy_o` through the target's arbiter into its warp head, and the worst hold slack is +3.6 ps at BC (`make timing-block`). Nodes 1 to 3 need more memory than a build machine can spare, the worst crossing between the other units is hidden behind that path, and the present RTL has not been stitched.
 - No 16-SM block is stitched, so no crossing of the default build is timed.
-- Only the units and parts in the layout table are laid out with the present RTL and SDC. The response router's detailed routing needs 15.8 GB (`make pnr-rsp_router`), so it must run alone on a 24 GB machine. The transaction barriers miss setup by 1.8 ps at WC on the operation offer that the grant loop split wants by 7% of the period (`make pnr-txbar`). The request router has the same floorplan as the response router and is not laid out. The target's bank macros part was stopped by the out-of-memory killer in detailed routing at 14.9 GB while other builds ran (`make pnr-target_banks`), and its bank port part needed a longer die edge for its registered ports and has not been laid out again (`make pnr-target_core`).
+- Only the units and parts in the layout table are laid out with the present RTL and SDC. The response router's detailed routing needs 15.8 GB (`make pnr-rsp_router`), so it must run alone on a 24 GB machine. The transaction barriers miss setup by 1.8 ps at WC on the operation offer that the grant loop split wants by 7% of the period (`make pnr-txbar`). The request router has the same floorplan as the response router and is not laid out. The target's bank macros part was stopped by the out-of-memory killer in detailed routing at 14.9 GB while other builds ran (`make pnr-target_banks`). The bank port part is routed without DRC violations at 7.4% utilization, which its registered ports need, and misses setup by 501.0 ps at WC on the grant loop, with 21.4 GB in detailed routing (`make pnr-target_core`).
 - The warp head doubled to 263,769 cells at 16 SMs (`make synth-target_warp`) when its load decode was registered in two entries and its bank offers were split into four parts, each with its own hold compare. The decode register adds one cycle to every local warp, so the local port merge holds nine requests and the bulk engine five packets.
 - The request agent is laid out as seven parts, but six of them have paths from an input to an output at their part ports, the agent's same-cycle handshakes between its parts, and miss the boundary budget by 456 to 753 ps before placement (`make synth-req_coalesce` and the other parts, the request agent document lists the ports). The smallest, `req_done`, is routed without DRC violations and fails setup by 659.9 ps at WC on that path (`make pnr-req_done`).
 - `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` last ran on an earlier RTL.
