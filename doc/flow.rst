@@ -471,7 +471,7 @@ request agent document, Part boundaries). Its 3,696 cells sit at 2.8%
 utilization to give its 4,812 port bits enough die edge, and that die
 took 9.1 GB in detailed routing.
 
-The units below have no routed layout. Their cells come from the
+The units below have no layout that passes. Their cells come from the
 synthesis step of ``make pnr``, and the target document gives the slack
 of the target's parts before placement.
 
