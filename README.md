@@ -131,6 +131,7 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast
 | Unit | Cells | WC setup | WC hold | BC setup | BC hold | Result | Make target |
 |---|---|---|---|---|---|---|---|
 | Cluster barrier | 143 | +226.1 | +44.8 | +309.3 | +41.2 | pass | `make pnr-cbar` |
+| Control | 14,696 | +118.8 | +21.6 | +263.3 | +26.3 | pass | `make pnr-ctrl` |
 | Scope unit | 6,573 | +127.9 | +41.2 | +260.6 | +36.2 | pass | `make pnr-scope` |
 | Target: local response lanes | 21,955 | +234.5 | +30.0 | +307.4 | +33.1 | pass | `make pnr-target_lrsp_lanes` |
 | Target: local response slots | 14,977 | +125.4 | +21.1 | +263.8 | +30.5 | pass | `make pnr-target_lrsp_slots` |
