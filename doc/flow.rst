@@ -18,40 +18,24 @@ named by the environment variable ``FLOW_HOME``. The start from X needs
 Icarus Verilog 13, and the netlist tests need Verilator. A missing tool,
 netlist, library or report fails the target.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 18 22 30 30
-
-   * - Make target
-     - Build
-     - Writes
-     - Fails when
-   * - ``make synth``
-     - default (16 SMs, 256 KiB)
-     - ``build/syn``
-     - the flow fails, or a report or one of its sections is missing
-   * - ``make pnr``
-     - 4 SMs, 64 KiB
-     - ``build/pnr``
-     - a unit has an unrouted net, a DRC violation or negative slack, or
-       is too large to lay out whole
-   * - ``make gate-netlist``
-     - 4 SMs, 64 KiB
-     - ``build/gate/imd_top.v``
-     - a unit netlist is missing or older than the RTL, or a port
-       differs between the glue and a unit netlist
-   * - ``make timing-block``
-     - 4 SMs, 64 KiB
-     - ``build/gate/timing_block.txt``
-     - a slack is missing or negative
-   * - ``make xstart``, ``make xstart-top``
-     - 4 SMs, 64 KiB
-     - ``build/xstart``
-     - a checked control output is X or Z after reset
-   * - ``make gate-test``
-     - 4 SMs, 64 KiB
-     - ``build/gate_test``
-     - the build fails or the test fails against the reference model
+=========================== =============== =============================== ==========================================
+Make target                 Build           Writes                          Fails when
+=========================== =============== =============================== ==========================================
+``make synth``              16 SMs, 256 KiB ``build/syn``                   the flow fails, or a report or one of its
+                                                                            sections is missing
+``make pnr``                4 SMs, 64 KiB   ``build/pnr``                   a unit has an unrouted net, a DRC
+                                                                            violation or negative slack, or is too
+                                                                            large to lay out whole
+``make gate-netlist``       4 SMs, 64 KiB   ``build/gate/imd_top.v``        a unit netlist is missing or older than
+                                                                            the RTL, or a port differs between the
+                                                                            glue and a unit netlist
+``make timing-block``       4 SMs, 64 KiB   ``build/gate/timing_block.txt`` a slack is missing or negative
+``make xstart``             4 SMs, 64 KiB   ``build/xstart``                a checked control output is X or Z after
+                                                                            reset
+``make xstart-top``         4 SMs, 64 KiB   ``build/xstart``                as ``make xstart``
+``make gate-test``          4 SMs, 64 KiB   ``build/gate_test``             the build fails or the test fails against
+                                                                            the reference model
+=========================== =============== =============================== ==========================================
 
 Units
 =====
@@ -59,54 +43,23 @@ Units
 A unit is named by the suffix of its make targets (for example
 ``make synth-target`` and ``make pnr-scope``).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 30 18 36
-
-   * - Unit
-     - Top module
-     - Instances at 16 SMs
-     - Notes
-   * - ``req_agent``
-     - ``imd_req_agent``
-     - 16
-     -
-   * - ``target``
-     - ``imd_target``
-     - 16
-     - contains the atomic unit and the transaction barriers
-   * - ``req_router``
-     - ``imd_router``
-     - 1
-     - one port per SM, 2 channels, multicast
-   * - ``rsp_router``
-     - ``imd_rsp_router``
-     - 1
-     - ``imd_router`` with one channel and the response flit
-   * - ``ctrl``
-     - ``imd_ctrl``
-     - 1
-     -
-   * - ``scope``
-     - ``imd_scope``
-     - 16
-     -
-   * - ``txbar``
-     - ``imd_txbar``
-     - in the target
-     -
-   * - ``bulk``
-     - ``imd_bulk``
-     - 16
-     -
-   * - ``mcast``
-     - ``imd_mcast``
-     - in the request router
-     - synthesized alone with its default flit type
-   * - ``cbar``
-     - ``imd_cbar``
-     - 1
-     -
+============== ==================== =================== =========================================
+Unit           Top module           Instances at 16 SMs Notes
+============== ==================== =================== =========================================
+``req_agent``  ``imd_req_agent``    16                  laid out as seven parts
+``target``     ``imd_target``       16                  contains the atomic unit and the
+                                                        transaction barriers, laid out as parts
+``req_router`` ``imd_router``       1                   one port per SM, 2 channels, multicast
+``rsp_router`` ``imd_rsp_router``   1                   ``imd_router`` with one channel and the
+                                                        response flit
+``ctrl``       ``imd_ctrl``         1
+``scope``      ``imd_scope``        16
+``txbar``      ``imd_txbar``        in the target
+``bulk``       ``imd_bulk``         16
+``mcast``      ``imd_mcast``        in the request      synthesized alone with its default flit
+                                    router              type
+``cbar``       ``imd_cbar``         1
+============== ==================== =================== =========================================
 
 The request router takes its port count and channels as top-level
 parameters from the flow. The response router needs the wrapper
@@ -114,50 +67,37 @@ parameters from the flow. The response router needs the wrapper
 the flow, and the wrapper ties off the channel ports that one channel
 leaves unused. The multicast stage synthesized alone carries the whole
 request flit, while the request router instantiates it with a 16-bit
-buffer row number as its flit, so its own rows describe a larger stage
-than the one in the design.
+buffer row number as its flit, so its own figures describe a larger
+stage than the one in the design.
 
 Clock and port constraints
 ==========================
 
 The SDC sets one clock and gives every port other than the clock a
-maximum and a minimum delay, as fractions of the period:
+maximum and a minimum delay, as fractions of the period.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 25 45
-
-   * - Constraint
-     - Value
-     - Meaning for the unit
-   * - ``clk_period``
-     - 1,875 ps
-     - 533 MHz
-   * - Input delay, maximum
-     - 30% (562.5 ps)
-     - an input can be used from 562.5 ps after the edge, which leaves
-       1,312.5 ps to the capturing register, setup included
-   * - Input delay, minimum
-     - 40 ps
-     - hold at every input register
-   * - Output delay, maximum
-     - 80% (1,500 ps)
-     - every output must arrive within 375 ps (20%) of the edge
-   * - Output delay, minimum
-     - 0 ps
-     - hold at every output
+======================= =============== ==================================================
+Constraint              Value           Meaning for the unit
+======================= =============== ==================================================
+``clk_period``          1,875 ps        533 MHz
+Input delay, maximum    30% (562.5 ps)  an input can be used from 562.5 ps after the edge,
+                                        which leaves 1,312.5 ps to the capturing register,
+                                        setup included
+Input delay, minimum    40 ps           hold at every input register
+Output delay, maximum   80% (1,500 ps)  every output must arrive within 375 ps (20%) of
+                                        the edge
+Output delay, minimum   0 ps            hold at every output
+======================= =============== ==================================================
 
 A unit drives its outputs by 20% of the period and may take its inputs
 from 30%, so a crossing between two units leaves a tenth of the period
 (187.5 ps) for the wires and the clock skew between them. An output that
-comes straight from a flop, through at most buffers and inverters,
-arrives one clock-to-output delay after the edge and meets this easily.
-An output that goes through logic must fit that logic in 375 ps.
+comes straight from a flop meets this easily. An output that goes
+through logic must fit that logic in 375 ps.
 
 The target's bank grant loop is the one exception. Its offer, grant and
 entering-operation ports are named in ``syn/imd.sdc`` with a split of
-their own, which the target document gives under Synthesis, Grant loop
-budget.
+their own, which the target document gives under Grant loop budget.
 
 The flow hands ABC the value of the first line that sets
 ``clk_period``, so the variable must keep that name.
@@ -165,63 +105,52 @@ The flow hands ABC the value of the first line that sets
 Every port delay is referenced to the clock pin of one of the unit's
 registers rather than to the clock edge. In the chip the register on the
 other side of a port is clocked from the same tree, so after clock-tree
-synthesis both ends of a port path see the tree's insertion delay, for
-setup and hold alike. A delay against the ideal edge failed hold at
-every input register by that insertion delay. Before the tree is built
-the pin sits on the edge, so timing before placement is the same either
-way.
+synthesis both ends of a port path see the tree's insertion delay.
+Against the ideal edge, every input register would fail hold by that
+insertion delay. Before the tree is built the pin sits on the edge, so
+timing before placement is the same either way.
 
 Recovery and removal checks are left out of every timing before
-placement, because the reset net stays unbuffered until placement. The
-figures before placement therefore cover data pins only.
-
-The layout results below, except the cluster barrier's, and the
-start-from-X and netlist-test results were measured on earlier RTL,
-laid out with 375 ps (20%) of delay on every input and output, before
-the port delays above.
+placement, because the reset net stays unbuffered until placement.
+Figures before placement therefore cover data pins only.
 
 Synthesis
 =========
 
 ``make synth`` synthesizes every unit of the default build (16 SMs,
 256 KiB, 32 banks, 64 trackers, every feature) and times each netlist at
-the slow corner. The target is synthesized as its kept parts
+the slow corner. The target is synthesized as its parts
 (``TARGET_PARTS`` in ``syn/pnr.mk``), because the whole target takes
-longer than an hour. You can run one unit with ``make synth-<unit>`` (for
-example ``make synth-target``), and ``SYNTH_UNITS`` sets the list. The
-flow's work folder is ``build/syn``, and each unit's logs are under
-``build/syn/logs/asap7/imd/<unit>``. Each unit's flow runs with one job,
-because its rule for the netlist names two files and a parallel make
-would start the Yosys step twice, but ``make -j`` runs several units at
-once.
+longer than an hour. You can run one unit with ``make synth-<unit>``, and
+``SYNTH_UNITS`` sets the list. The flow's work folder is ``build/syn``,
+and each unit's logs are under ``build/syn/logs/asap7/imd/<unit>``. Each
+unit's flow runs with one job, because its rule for the netlist names two
+files and a parallel make would start the Yosys step twice, but
+``make -j`` runs several units at once.
 
 Yosys reads the RTL with ``read_slang`` (``SYNTH_HDL_FRONTEND = slang``).
 ``SYNTH_ARGS = -noabc`` leaves the mapping to the flow's own ABC pass.
 Modules above 20,000 NAND2 areas (``SYNTH_MINIMUM_KEEP_SIZE``) are kept
 and the rest are flattened into their parents, because slang gives every
-instance its own module and each kept module costs one ABC start-up of
-several CPU seconds. The target's submodules carry the
+instance its own module and each kept module costs one ABC start-up. The
+submodules of the target and the parts of the request agent carry the
 ``keep_hierarchy`` attribute and are kept whatever their size, because
-the target mapped as one flat module never finished in ABC.
+the target mapped as one flat module does not finish in ABC.
 
 The define ``IMD_ASAP7_MACROS`` switches the RAM wrappers to the
 platform macros. Simulation and ``make elab`` use the wrappers'
 behavioural models, in which a read returns its word one cycle later and
 the output holds until the next read.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Wrapper and use
-     - Macro
-   * - ``imd_sram_1rw``, one per bank
-     - one ``fakeram7_2048x39``
-   * - ``imd_sram_1r1w``, response slots and context queues
-     - ``fakeregfile_64x64`` columns (``fakeregfile_128x64`` at 128
-       trackers)
-   * - ``imd_sram_1r1w``, the two banks of each router output buffer
-     - ``fakeregfile_32x46`` columns
+================== ========================================= ==============================================
+Wrapper            Use                                       Macro
+================== ========================================= ==============================================
+``imd_sram_1rw``   one per bank                              one ``fakeram7_2048x39``
+``imd_sram_1r1w``  response slots and context queues         ``fakeregfile_64x64`` columns
+                                                             (``fakeregfile_128x64`` at 128 trackers)
+``imd_sram_1r1w``  the two banks of each router output       ``fakeregfile_32x46`` columns
+                   buffer
+================== ========================================= ==============================================
 
 ``syn/timing.tcl`` times each netlist in OpenSTA without wire
 parasitics. It writes the worst setup slack and its path at the slow
@@ -231,63 +160,58 @@ that report and the Yosys statistics (``synth_stat.txt``), and fails if a
 report or a section is missing. Cells exclude the RAM macros, and RAM
 bits count the macros' capacity. The sum over the block multiplies each
 unit by its instances. The transaction barriers and the multicast stage
-are already inside the target and the request router, so they are not
-added again. The glue in the node and the top level (the response credit
-return, the local memory multiplexer, the exit unit and the reset
-synchronizer) is not in the sum.
+are inside the target and the request router, so they are not added
+again. The glue in the node and the top level is not in the sum.
 
-The README gives the cells and slack of each unit on the present RTL,
-the target document breaks the target down by part, and the router
-document gives the routers.
+The README gives the synthesis table of ``make synth``. The target and
+request agent documents give their parts, and the router document gives
+the routers.
 
 Layout
 ======
 
-``make pnr`` takes the 4-SM, 64 KiB build (4 SMs, 64 KiB per SM, 32
-banks, 64 trackers, every feature) from synthesis to the final report at
-the slow (WC) and fast (BC) corners. It passes ``SYNTH_BUILD=4sm_64k`` to
-the flow, which selects the build's defines and gives the routers and the
-multicast stage 4 ports. Every unit has its own flow variant under
-``build/pnr``, and the rules are in ``syn/pnr.mk``.
+``make pnr`` takes the 4-SM, 64 KiB build (32 banks, 64 trackers, every
+feature) from synthesis to the final report at the slow (WC) and fast
+(BC) corners. It passes ``SYNTH_BUILD=4sm_64k`` to the flow, which
+selects the build's defines and gives the routers and the multicast
+stage 4 ports. Every unit has its own flow variant under ``build/pnr``,
+and the rules are in ``syn/pnr.mk``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
+=========================== ===================================================================
+Make target                 Runs
+=========================== ===================================================================
+``make pnr``                every unit of ``PNR_UNITS`` and the table of results
+``make pnr-<unit>``         one unit through the whole flow (for example ``make pnr-scope``)
+``make pnr-synth-<unit>``   the synthesis step alone, whose netlist the netlist checks use
+``make pnr-timing-<unit>``  the synthesis step and the timing before placement
+=========================== ===================================================================
 
-   * - Make target
-     - Runs
-   * - ``make pnr``
-     - every unit of ``PNR_UNITS`` and the table of results
-   * - ``make pnr-<unit>``
-     - one unit through the whole flow (for example ``make pnr-scope``)
-   * - ``make pnr-synth-<unit>``
-     - the synthesis step alone, whose netlist the netlist checks use
-   * - ``make pnr-timing-<unit>``
-     - the synthesis step and the timing before placement
+A unit above about 60,000 cells needs more memory than a 24 GB build
+machine has, so it must be laid out as its submodules. ``make pnr``
+fails on every unit listed in ``PNR_TOO_LARGE`` until it is split. No
+unit is listed today.
 
-The target is laid out as its kept submodules, each as its own top level
-from the same configuration and SDC: ``target_banks``,
-``target_ingress``, ``target_flit_ordered``, ``target_flit_bulk``,
-``target_flit_own``, ``target_rsp_ordered``, ``target_rsp_own``,
-``target_bulk``, ``target_arb``, ``target_merge``, ``atomic``, the local
-responses (``target_lrsp_slots``, ``target_lrsp_lanes``), the warp head
-(``target_warp_load``, ``target_warp_head``, ``target_warp_picks``), and
-the transaction barriers (``txbar``). The wrappers under ``syn/`` set the
-queue and entry types of the parts that need them.
+The target is laid out as its kept submodules (``TARGET_PARTS``), each
+as its own top level from the same configuration and SDC:
+``target_banks``, ``target_ingress``, ``target_flit_ordered``,
+``target_flit_bulk``, ``target_flit_own``, ``target_rsp_ordered``,
+``target_rsp_own``, ``target_bulk``, ``target_arb``, ``target_core``,
+``target_merge``, ``atomic``, ``target_lrsp_slots``,
+``target_lrsp_lanes``, ``target_warp_load``, ``target_warp_head`` and
+``target_warp_picks``, with the transaction barriers as ``txbar``. The
+wrappers under ``syn/`` set the queue and entry types of the parts that
+need them.
 
-The request agent is laid out in the same way as the parts listed in
+The request agent is laid out in the same way as the parts of
 ``PNR_REQ_AGENT_PARTS``: ``req_coalesce`` (with the lane check),
 ``req_image``, ``req_gather``, ``req_reassemble``, ``req_tracker``,
 ``req_send`` and ``req_done``. Each is one module of the agent that
-carries the ``keep_hierarchy`` attribute and needs no wrapper, and the
-lane images are a part of their own because the coalescer with them is
-past 60,000 cells. The request agent document gives the cells, the
-slack and the ports of each part.
+carries the ``keep_hierarchy`` attribute and needs no wrapper. The lane
+images are a part of their own because the coalescer with them is past
+60,000 cells.
 
-A unit above about 60,000 cells needs more memory than a 24 GB build
-machine has. It must be laid out as its submodules,
-and ``make pnr`` fails on every unit listed in ``PNR_TOO_LARGE`` until it
-is split. No unit is past that size today.
+The logic of the target and the request agent that belongs to no part
+is not laid out.
 
 Floorplan
 ---------
@@ -295,12 +219,15 @@ Floorplan
 The floorplan is set per unit in ``syn/config.mk``. Units run at 40%
 utilization, and units with many ports for their logic run lower,
 because the pins need about one micron of die edge per nine ports. Every
-RAM macro has a 2 um halo. The 32 bank macros of ``target_banks`` (20 by
-167 um each, with 4,250 port bits on the part) are placed in pairs around
-channels by ``syn/imd_target_banks_macros.tcl`` on a fixed die of 490 by
-388 um. The flow's macro placer packed them with only the halos between
-them, which left no rows beside the macro pins for the hold buffers. The
-target document explains the bank macros.
+RAM macro has a 2 um halo.
+
+The 32 bank macros of ``target_banks`` (20 by 167 um each) are placed by
+``syn/imd_target_banks_macros.tcl`` on a fixed die of 490 by 388 um, in
+two rows of eight pairs. The pins of a macro are on one long edge, so the
+two macros of a pair face each other across a 14 um channel that holds
+their drivers and hold buffers. The flow's macro placer packs the macros
+with only their halos between them, which leaves no rows beside the pins
+for the hold buffers.
 
 The routers' input buffer and output bank macros are placed by
 ``syn/imd_router_macros.tcl``, which serves both routers because it
@@ -321,240 +248,48 @@ to back with one 4 um halo between them, and the array is centered in
 the core with about 10 um of rows on every side for the port buffers and
 the output link registers.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 12 26 32
-
-   * - Unit
-     - Macros
-     - Strips
-     - Die (um)
-   * - Response router (``rsp_router``)
-     - 84
-     - 7 of 6 pairs
-     - 232.2 by 128.16
-   * - Request router (``req_router``)
-     - 96
-     - 8 of 6 pairs
-     - 262.44 by 128.16
-
-Before the script, the flow's macro placer put the response router's
-macros where it found room. At 40% utilization 4 hold buffers found no
-place after clock-tree synthesis, at 30% global routing overflowed by
-4,850 after 4,414 hold buffers, and at 20% the 9,489 hold buffers passed
-the resizer's limit (``make pnr-rsp_router``).
+=================================== ======= ============= ===============
+Unit                                Macros  Strips        Die (um)
+=================================== ======= ============= ===============
+Response router (``rsp_router``)    84      7 of 6 pairs  232.2 by 128.16
+Request router (``req_router``)     96      8 of 6 pairs  262.44 by 128.16
+=================================== ======= ============= ===============
 
 Hold is repaired to a 20 ps margin rather than 0, because the routed
-parasitics took the last fraction of a picosecond back on the reset
+parasitics take the last fraction of a picosecond back on the reset
 removal check at the slow corner.
 
 Pass criteria
 -------------
 
 After the flow's final report, ``syn/pnr_corners.tcl`` writes the routed
-net count and the setup and hold slack at each corner. ``syn/pnr_table.py``
-prints one row per unit from that report, the detailed router's DRC
-count (``5_2_route.json``) and the final area (``6_report.json``). It
-fails if a report or a line is missing, and it marks a unit ``FAIL``
-unless every net is routed, the router reports no DRC violation and no
-setup or hold slack is negative at either corner.
+net count and the setup and hold slack at each corner.
+``syn/pnr_table.py`` prints one row per unit from that report, the
+detailed router's DRC count (``5_2_route.json``) and the final area
+(``6_report.json``). It fails if a report or a line is missing, and it
+marks a unit ``FAIL`` unless every net is routed, the router reports no
+DRC violation and no setup or hold slack is negative at either corner.
 
 Layout results
 --------------
 
-The README gives the cells, the worst slack at each corner and the result
-of each unit. The table below gives the rest of the same ``make pnr``
-rows. TNS is the total negative setup slack in ps.
+The README gives the cells, the worst slack at each corner and the
+result of every unit laid out with the present RTL and SDC. The table
+below gives the rest of the ``make pnr`` rows that are known. TNS is the
+total negative setup slack in ps.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 8 14 6 8 8 14 12
+=================== ============== ==== ============ =========== =========== =========== ======================
+Unit                Nets routed    DRC  WC TNS       BC TNS      Core area   Utilization Make target
+                                                                 (um²)
+=================== ============== ==== ============ =========== =========== =========== ======================
+``cbar``            254 of 254     0    0.0          0.0         405         7.3%        ``make pnr-cbar``
+``req_done``        5,266 of 5,266 0    −111,693.6   −74,574.5   22,960      2.8%        ``make pnr-req_done``
+``mcast``, 4 ports  9,998 of 9,998 0    0.0          0.0         13,137      9.5%        ``make pnr-mcast``
+=================== ============== ==== ============ =========== =========== =========== ======================
 
-   * - Unit
-     - Macros
-     - Nets routed
-     - DRC
-     - WC TNS
-     - BC TNS
-     - Core area (um²)
-     - Utilization
-   * - Cluster barrier (``imd_cbar``)
-     - 0
-     - 254 of 254
-     - 0
-     - 0.0
-     - 0.0
-     - 405
-     - 7.3%
-   * - Scope unit (``imd_scope``)
-     - 0
-     - 7,115 of 7,115
-     - 0
-     - 0.0
-     - 0.0
-     - 3,964
-     - 21.4%
-   * - Control (``imd_ctrl``)
-     - 0
-     - 19,588 of 19,588
-     - 0
-     - 0.0
-     - 0.0
-     - 8,103
-     - 29.2%
-   * - Multicast stage (``imd_mcast``, 4 ports, request flit as its flit type)
-     - 0
-     - 9,998 of 9,998
-     - 0
-     - 0.0
-     - 0.0
-     - 13,137
-     - 9.5%
-   * - Transaction barriers (``imd_txbar``)
-     - 0
-     - 9,247 of 9,247
-     - 0
-     - 0.0
-     - 0.0
-     - 5,012
-     - 25.7%
-   * - Request agent completion merge (``imd_req_done``)
-     - 0
-     - 5,266 of 5,266
-     - 0
-     - −111,693.6
-     - −74,574.5
-     - 22,960
-     - 2.8%
-
-Detailed routing takes most of the run time and the most memory. The
-times are the sums of the flow's stage times.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Unit
-     - Stage time
-     - Detailed routing
-     - Peak memory of detailed routing
-   * - Cluster barrier (``make pnr-cbar``)
-     - 8 min
-     - 2 min
-     - 2.0 GB
-   * - Scope unit (``make pnr-scope``)
-     - 44 min
-     - 33 min
-     - 5.1 GB
-   * - Control (``make pnr-ctrl``)
-     - 80 min
-     - 47 min
-     - 7.6 GB
-   * - Multicast stage (``make pnr-mcast``)
-     - 32 min
-     - 20 min
-     - 8.5 GB
-   * - Transaction barriers (``make pnr-txbar``)
-     - 48 min
-     - 36 min
-     - 5.6 GB
-   * - Request agent completion merge (``make pnr-req_done``)
-     - 14 min
-     - 5 min
-     - 9.1 GB
-
-The completion merge of the request agent fails ``make pnr`` on setup
-slack alone, −659.9 ps at WC and −434.4 ps at BC, on the path from
-``done_valid_i`` to ``merged_o``. That path is the completion that
-bypasses an empty queue, an input-to-output path of the part (see the
-request agent document, Part boundaries). Its 3,696 cells sit at 2.8%
-utilization to give its 4,812 port bits enough die edge, and that die
-took 9.1 GB in detailed routing.
-
-The units below have no layout that passes. Their cells come from the
-synthesis step of ``make pnr``, and the target document gives the slack
-of the target's parts before placement.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 12 8 50
-
-   * - Unit
-     - Cells
-     - Macros
-     - Reason
-   * - Bulk engine (``imd_bulk``)
-     - 33,542
-     - 0
-     - It has 4,975 port bits, so it is floorplanned at 13% utilization. On that die the detailed router of ``make pnr-bulk`` passed 19 GB in its second iteration without finishing. After global routing its worst setup slack is +77 ps at WC
-   * - Target banks (``imd_target_banks``)
-     - 13,476
-     - 32
-     - Placed, clock tree built and globally routed (``make pnr-target_banks``). Detailed routing was stopped by the out-of-memory killer at 14.9 GB, 80% into its second pass with 1,640 violations open, while other builds ran
-   * - Target ingress queues (``imd_target_ingress``)
-     - 48,926
-     - 0
-     - Not laid out
-   * - Target flit heads (``imd_target_flit``: ordered, bulk, own-rank)
-     - 5,567, 5,858 and 5,567
-     - 0
-     - Not laid out
-   * - Target response slots (``imd_target_rsp``: ordered, own-rank)
-     - 10,801 and 11,471
-     - 0
-     - Not laid out
-   * - Target response merge (``imd_target_merge``)
-     - 754
-     - 0
-     - Not laid out
-   * - Target warp load decode (``imd_target_warp_load``)
-     - 55,954
-     - 0
-     - Not laid out
-   * - Target warp head register (``imd_target_warp_head``)
-     - 27,450
-     - 0
-     - Not laid out
-   * - Target warp bank offers (``imd_target_warp_picks``, one of four)
-     - 44,875
-     - 0
-     - Not laid out
-   * - Target bank ports, scrub queue and error report (``imd_target_core``)
-     - 12,052 at 16 SMs
-     - 0
-     - At 10% utilization its registered ports needed 728.5 um of die edge against 536.2 um, so it is floorplanned at 5%. There it is routed without DRC violations but misses setup by 501.0 ps at WC and 72.1 ps at BC on the grant loop, and detailed routing takes 21.4 GB (``make pnr-target_core``)
-   * - Request router (``imd_router``, 4 ports, 2 channels, multicast)
-     - 36,154
-     - 96
-     - Not laid out. Its macros are placed by the same script as the response router's, in 8 strips
-   * - Request agent coalescer with the lane check (``imd_req_coalesce``)
-     - 50,816
-     - 0
-     - Not laid out
-   * - Request agent lane images (``imd_req_image``)
-     - 36,384
-     - 0
-     - Not laid out
-   * - Request agent gather stage (``imd_req_gather``)
-     - 28,062
-     - 0
-     - Not laid out
-   * - Request agent reassembler (``imd_req_reassemble``)
-     - 56,386
-     - 11
-     - Not laid out
-   * - Request agent tracker (``imd_req_tracker``)
-     - 8,524
-     - 0
-     - Not laid out
-   * - Request agent send stage (``imd_req_send``)
-     - 12,618
-     - 0
-     - Not laid out
-   * - Request agent's own logic (issue skid register, copy count, in-flight counts, reports)
-     - 7,561
-     - 0
-     - Belongs to no part, so it is not laid out
+The multicast stage's row is of an earlier RTL, laid out with the request
+flit as its flit type and with 375 ps outside every port. It is the only
+layout of the stage.
 
 Stitched netlist
 ================
@@ -568,16 +303,16 @@ engine, scope unit, both routers, control unit and cluster barrier.
 of them is missing or older than the RTL, and you then run
 ``make pnr-synth-<unit>`` for that unit.
 
-The logic outside the units is the top level's and the node's own logic:
-the response credit return, the local memory multiplexer, the exit unit
-and the reset synchronizer.
+The glue is the top level's and the node's own logic: the local memory
+multiplexer (``imd_lmem_mux``), the exit unit (``imd_exit``) and the
+reset synchronizer.
 ``dv/gate/imd_glue.tcl`` maps it with a plain Yosys synthesis of
 ``imd_top``, not with the flow. The RTL is read with ``read_slang`` at
 the build's defines, every unit instance becomes a black box that keeps
 its ports, and the rest is mapped to the ASAP7 RVT cells with the
 slow-corner Liberty files, the flow's dont-use list and its tie cells.
-Each node keeps a module of its own. The glue is not constrained or
-timed, and its synthesis takes about two minutes and 0.6 GB.
+Each node keeps a module of its own. The glue is not constrained here,
+and ``make timing-block`` times it.
 
 ``dv/gate/imd_stitch.py`` then checks every black box against its unit
 netlist and fails unless each port has the same name, direction and
@@ -590,72 +325,27 @@ netlist is renamed with the unit as a prefix (for example
 clash, and each black box is pointed at its renamed unit top. The script
 prints the cells, flops and macros of each unit and of the glue.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 44 10 16 16 14
+The table is from ``make gate-netlist``. The rows marked earlier are of
+an earlier RTL of the target, the bulk engine and the glue, and they are
+the only figures of those netlists.
 
-   * - Part
-     - Copies
-     - Cells
-     - Flops
-     - Macros
-   * - Request agent (``imd_req_agent``)
-     - 4
-     - 205,555
-     - 25,748
-     - 11
-   * - Target with the atomic unit and transaction barriers (``imd_target``)
-     - 4
-     - 419,931
-     - 43,156
-     - 32
-   * - Bulk engine (``imd_bulk``)
-     - 4
-     - 31,959
-     - 5,907
-     - 0
-   * - Scope unit (``imd_scope``)
-     - 4
-     - 6,573
-     - 889
-     - 0
-   * - Request router (``imd_router``, 4 ports, 2 channels, multicast)
-     - 1
-     - 36,154
-     - 3,548
-     - 96
-   * - Response router (``imd_rsp_router``, 4 ports, 1 channel)
-     - 1
-     - 24,741
-     - 2,252
-     - 84
-   * - Control (``imd_ctrl``)
-     - 1
-     - 14,696
-     - 2,508
-     - 0
-   * - Cluster barrier (``imd_cbar``)
-     - 1
-     - 143
-     - 16
-     - 0
-   * - Glue, about 15,600 cells in each node and 202 at the top level
-     - 1
-     - 62,583
-     - 14,238
-     - 0
-   * - Whole block
-     -
-     - 2,794,389
-     - 325,362
-     - 352
+======================================== ====== ========== ======== ======
+Part                                     Copies Cells      Flops    Macros
+======================================== ====== ========== ======== ======
+Request agent (``imd_req_agent``)        4      205,555    25,748   11
+Target (``imd_target``), earlier         4      419,931    43,156   32
+Bulk engine (``imd_bulk``), earlier      4      31,959     5,907    0
+Scope unit (``imd_scope``)               4      6,573      889      0
+Request router (``imd_router``)          1      36,154     3,548    96
+Response router (``imd_rsp_router``)     1      24,741     2,252    84
+Control (``imd_ctrl``)                   1      14,696     2,508    0
+Cluster barrier (``imd_cbar``)           1      143        16       0
+Glue, earlier                            1      62,583     14,238   0
+Whole block, earlier                            2,794,389  325,362  352
+======================================== ====== ========== ======== ======
 
 The cells, flops and macros of a unit are for one copy. Cells exclude
-the RAM macros, and flops are counted among the cells. The table was
-made before the response credit and the decode of bulk acknowledgments
-moved into the target and the bulk engine, and before the local memory
-multiplexer registered its responses, so its glue row and the netlists
-of the target and the bulk engine are of the earlier RTL.
+the RAM macros, and flops are counted among the cells.
 
 Timing across unit boundaries
 =============================
@@ -673,13 +363,12 @@ glue, which Yosys mapped without any fanout or slew limit. These include
 every net between units and its loads inside them. The unit cells are
 left free, because the repair leaves the dont-touch loads of a net out
 of its buffer tree, so a unit cell that drives such a net can be sized.
-A path through any port of a unit instance
-(the request agent, target, transaction barriers, bulk engine, scope
-unit, both routers, control unit or cluster barrier) is a crossing, and
-it is timed end to end, from the register in one unit to the register
-in the next. The clock is ideal and there are no wire parasitics.
-Recovery and removal checks are left out, because the reset nets inside
-the units are not buffered before placement.
+
+A path through any port of a unit instance is a crossing, and it is
+timed end to end, from the register in one unit to the register in the
+next. The clock is ideal and there are no wire parasitics. Recovery and
+removal checks are left out, because the reset nets inside the units are
+not buffered before placement.
 
 The report ``build/gate/timing_block.txt`` begins with the worst setup
 slack at the slow corner (WC) and the worst hold slack at the fast corner
@@ -692,18 +381,13 @@ negative.
 (for example ``make timing-block TIMING_BLOCK_EMPTY="1 2 3"``), and the
 report names them. Every emptied node holds the same unit netlists as
 node 0, but its paths, and its loads on the nets that the control unit
-and the top level send to every node, are not timed. With nodes 1 to 3
-emptied (762,000 cells left) the run takes 16 minutes and 5.3 GB, so the
-whole block would need about 18 GB, more than a shared 24 GB build
-machine can spare.
+and the top level send to every node, are not timed. The whole block
+needs about 18 GB, more than a shared 24 GB build machine can spare, so
+you should empty nodes 1 to 3.
 
-Timing results
---------------
-
-The results are from ``make timing-block TIMING_BLOCK_EMPTY="1 2 3"`` on
-the present RTL, so they cover node 0, both routers, the control unit
-and the cluster barrier. The repair inserted 2,964 buffers on 1,817 glue
-nets.
+The results below are from ``make timing-block TIMING_BLOCK_EMPTY="1 2 3"``
+on an earlier RTL, the only run of the target, so they cover node 0,
+both routers, the control unit and the cluster barrier.
 
 .. list-table::
    :header-rows: 1
@@ -726,14 +410,11 @@ nets.
      - request agent, ``link_flit_o`` register of the send stage
      - request router, write data of an input buffer macro
 
-The worst setup path leaves the transaction barriers through
-``busy_o``, passes the target's own logic, its arbiter and its warp
-head, and ends in the warp head. All four units on it are inside the
-target's netlist. All 200 crossings listed in the report start at the
-same register, so the worst crossing between the other units is hidden
-behind them and is not known. The total negative setup slack of the
-block is −27,116,404 ps, nearly all of it inside the target, which
-misses 533 MHz on its own. No hold slack is negative.
+The worst setup path lies inside the target's netlist, from the
+transaction barriers through the target's own logic and its arbiter into
+its warp head. All 200 crossings listed in the report start at the same
+register, so the worst crossing between the other units is hidden behind
+them.
 
 Starting from X
 ===============
@@ -761,118 +442,50 @@ to every node. Data that goes with a valid is not checked. An output
 whose width differs from the testbench's fails the unit, because Icarus
 would pad or cut it with only a warning.
 
-The results and the outputs checked are from ``make xstart``, and the
-cells and flops from ``make pnr-synth-<unit>``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 36 12 14 14 14 10
-
-   * - Unit
-     - Cells
-     - Flops with reset
-     - Flops without reset
-     - Control outputs checked
-     - Result
-   * - Cluster barrier (``imd_cbar``)
-     - 143
-     - 16
-     - 0
-     - 3 (12 bits)
-     - pass
-   * - Scope unit (``imd_scope``)
-     - 6,173
-     - 807
-     - 0
-     - 12 (140 bits)
-     - pass
-   * - Control (``imd_ctrl``)
-     - 14,060
-     - 2,504
-     - 0
-     - 6 (372 bits)
-     - pass
-   * - Transaction barriers (``imd_txbar``)
-     - 9,097
-     - 147
-     - 1,249
-     - 7 (133 bits)
-     - pass
-   * - Multicast stage (``imd_mcast``, 4 ports)
-     - 5,304
-     - 60
-     - 1,476
-     - 7 (72 bits)
-     - pass
-   * - Bulk engine (``imd_bulk``)
-     - 33,542
-     - 238
-     - 5,261
-     - 10 (39 bits)
-     - pass
-   * - Request agent (``imd_req_agent``)
-     - 193,546
-     - 2,337
-     - 20,915
-     - 17 (286 bits)
-     - pass
-   * - Request router (``imd_router``, 4 ports, 2 channels, multicast)
-     - 30,276
-     - 648
-     - 1,280
-     - 2 (12 bits)
-     - pass
-   * - Response router (``imd_rsp_router``, 4 ports, 1 channel)
-     - 20,787
-     - 388
-     - 688
-     - 2 (8 bits)
-     - pass
-   * - Target with the atomic unit and transaction barriers (``imd_target``)
-     - 320,411
-     - 1,081
-     - 21,338
-     - 14 (141 bits)
-     - pass
+``make xstart-top`` starts the stitched netlist from X in the same way,
+with the testbench ``dv/gate/imd_xstart_top_tb.sv``. Every input is idle,
+and the testbench checks the block's control outputs, the valids and
+credits on both sides of the links between the nodes and the routers,
+the cluster maps, remote share and error injection that the control unit
+sends the nodes, and the arrivals and releases of the cluster barrier.
+These are read at the unit instances, whose port names the stitched
+netlist keeps. Icarus takes about 9 KB for each cell instance, so
+``make xstart-top`` first writes ``build/gate/imd_top_gates.v``, in which
+``dv/gate/imd_inline.py`` has replaced each standard cell with the gates
+and UDPs of its flow model. The timing section of each model is left
+out, the model's output buffer is dropped where it only repeats an
+internal net, and the UDPs that flag an unknown clock are tied to X,
+which is the only value they hold while the clock is known. The compile
+still takes about 10 GB, so you should run it alone on the build
+machine.
 
 The flops without reset hold data and masks that are loaded together
 with a reset valid or busy flag (the parked waits of the transaction
 barriers, the stage flits and destination masks of the multicast stage,
 and the packet buffer, command check stage and copy descriptors of the
-bulk engine). None of them reached a checked output.
+bulk engine).
 
-The whole block
----------------
+The results below are from ``make xstart`` and ``make xstart-top`` on an
+earlier RTL, with the cells and flops of ``make pnr-synth-<unit>``. They
+are the only runs of either target.
 
-``make xstart-top`` starts the stitched netlist from X in the same way,
-with the testbench ``dv/gate/imd_xstart_top_tb.sv``. Every input is idle
-(no issue, local memory request or exit request, the response and local
-memory ports ready, no L1 acknowledge and the APB bus unselected). The
-testbench checks the block's control outputs: issue and local memory
-readies, warp response and local memory response valids, L1 drain and
-invalidate requests, exit acknowledges and exit status, and the APB
-ready, error and interrupt. It also checks the valids and credits on
-both sides of the links between the nodes and the two routers, the
-cluster maps, remote share and error injection that the control unit
-sends the nodes, and the arrivals and releases of the cluster barrier.
-These are read at the unit instances, whose port names the stitched
-netlist keeps.
-
-Icarus takes about 9 KB for each cell instance, so the block would need
-more than 20 GB to compile. ``make xstart-top`` therefore first writes
-``build/gate/imd_top_gates.v``, in which ``dv/gate/imd_inline.py`` has
-replaced each standard cell with the gates and UDPs of its flow model.
-The timing section of each model is left out, the model's output buffer
-is dropped where it only repeats an internal net, and the UDPs that flag
-an unknown clock are tied to X, which is the only value they hold while
-the clock is known. The macros and the module hierarchy stay as they
-are. The compile still takes about 10 GB, so you should run it alone on
-the build machine.
-
-``make xstart-top`` passes on a stitched netlist of an earlier RTL (2,303,022 cells).
-All 24 control outputs (460 bits) are known in the first cycle after
-reset and stay known for the 64 idle cycles, so no X from a flop or
-macro reaches a checked output.
+============================================ ========== ========== ========== ============== ======
+Unit                                         Cells      Flops with Flops      Control        Result
+                                                        reset      without    outputs
+                                                                   reset      checked
+============================================ ========== ========== ========== ============== ======
+Cluster barrier (``imd_cbar``)               143        16         0          3 (12 bits)    pass
+Scope unit (``imd_scope``)                   6,173      807        0          12 (140 bits)  pass
+Control (``imd_ctrl``)                       14,060     2,504      0          6 (372 bits)   pass
+Transaction barriers (``imd_txbar``)         9,097      147        1,249      7 (133 bits)   pass
+Multicast stage (``imd_mcast``, 4 ports)     5,304      60         1,476      7 (72 bits)    pass
+Bulk engine (``imd_bulk``)                   33,542     238        5,261      10 (39 bits)   pass
+Request agent (``imd_req_agent``)            193,546    2,337      20,915     17 (286 bits)  pass
+Request router (``imd_router``)              30,276     648        1,280      2 (12 bits)    pass
+Response router (``imd_rsp_router``)         20,787     388        688        2 (8 bits)     pass
+Target (``imd_target``)                      320,411    1,081      21,338     14 (141 bits)  pass
+Stitched block (``make xstart-top``)         2,303,022                        24 (460 bits)  pass
+============================================ ========== ========== ========== ============== ======
 
 Top-level tests on netlists
 ===========================
@@ -882,22 +495,16 @@ in Verilator) on the stitched netlist of the whole 4-SM, 64 KiB block
 (``build/gate/imd_top.v``, or the file that ``GATE_TEST_NETLIST``
 names), and the testbench checks the design against the reference model
 as it does on the RTL. Two lighter targets run the same test on the RTL
-with units replaced by their netlists from ``make pnr-synth-<unit>``:
+with units replaced by their netlists from ``make pnr-synth-<unit>``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Make target
-     - Netlists
-   * - ``make gate-test``
-     - the whole stitched block
-   * - ``make gate-test-<unit>``
-     - one unit (for example ``make gate-test-req_agent``)
-   * - ``make gate-test-units``
-     - the units of ``GATE_TEST_UNITS``, by default the request agent,
-       bulk engine, scope unit, transaction barriers, control and cluster
-       barrier
+=========================== ======================================================================
+Make target                 Netlists
+=========================== ======================================================================
+``make gate-test``          the whole stitched block
+``make gate-test-<unit>``   one unit (for example ``make gate-test-req_agent``)
+``make gate-test-units``    the units of ``GATE_TEST_UNITS``, by default the request agent, bulk
+                            engine, scope unit, transaction barriers, control and cluster barrier
+=========================== ======================================================================
 
 ``GATE_TEST_RESULTS`` names a folder that already holds the unit
 netlists, and then the synthesis step is not run. The routers are left
@@ -935,9 +542,8 @@ that differs. The netlist's top and every module of 20,000 cells or more
 (``GATE_TEST_BLOCK_CELLS``) are verilated as hierarchical blocks, one at
 a time, so each is verilated once however often it is instantiated. The
 netlists compile at -O0 with ``GATE_TEST_JOBS`` compile jobs (2 by
-default), because -O0 took two thirds of the time of -O1 on the request
-agent's address check, and a test of a few thousand cycles loses little
-to the slower model.
+default), because a test of a few thousand cycles loses little to the
+slower model.
 
 Flops without reset start at 0, as every register does in the RTL tests,
 and the start from X is covered by ``make xstart``. With the scope unit
@@ -945,71 +551,36 @@ as a netlist, its property checker (``dv/formal/imd_scope_bind.sv``) and
 the node's assertions are left out, because both read its internal
 counters. Every other RTL assertion stays on.
 
-Netlist test results
---------------------
+The multicast stage cannot be tested this way. Its netlist is
+synthesized with the default flit type, while the request router passes
+it 16-bit row numbers, and the width check stops the build.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 26 12 14 14 14
+The results below are from an earlier RTL, and they are the only runs
+of these targets.
 
-   * - Make target
-     - Netlists
-     - Cells
-     - Verilator: wall, CPU, largest process
-     - C++ compile: wall, CPU, largest process
-     - ``sizes``
-   * - ``make gate-test-ctrl``
-     - control
-     - 14,060
-     - 67 s, 66 s, 0.89 GB
-     - 403 s, 588 s, 0.40 GB
-     - pass
-   * - ``make gate-test-req_agent``
-     - request agent in each node
-     - 4 x 193,546
-     - 570 s, 566 s, 1.44 GB
-     - 2,418 s, 3,271 s, 1.96 GB
-     - pass
-   * - ``make gate-test-units``
-     - request agent, bulk engine, scope unit and transaction barriers in each node, control, cluster barrier
-     - 983,635
-     - 828 s, 814 s, 1.76 GB
-     - 900 s, 1,193 s, 1.20 GB
-     - pass
+============================= ============================================== =========== =========
+Make target                   Netlists                                       Cells       ``sizes``
+============================= ============================================== =========== =========
+``make gate-test-ctrl``       control                                        14,060      pass
+``make gate-test-req_agent``  request agent in each node                     4 x 193,546 pass
+``make gate-test-units``      request agent, bulk engine, scope unit and     983,635     pass
+                              transaction barriers in each node, control,
+                              cluster barrier
+============================= ============================================== =========== =========
 
-The compile time includes about 500 CPU seconds for the testbench. The
-first two rows compiled their netlists at -O1. The request agent's rows
-were built while the module names kept slang's escaped paths, so its own
-block also held its nested blocks, which were verilated and compiled a
-second time on their own. ``sizes`` took 14 CPU seconds with the
-netlists of ``make gate-test-units``. With the inverter that drives
-``prdata_o[0]`` in the control netlist changed to a buffer,
-``make gate-test-ctrl`` fails at the first check of ``LAUNCH_STATUS``
-(reads 0x100, expected 0x101).
-
-``make gate-test`` has not run to the end. The stitched netlist of an
-earlier RTL held 2,303,022 cells, and the build split it into 19 blocks
-(the top, the four nodes, the request agent and the target with their
-large submodules, the bulk engine and the routers). On that netlist the
-Verilator run held 5.0 GB at the testbench level, and each of the first
-five blocks took 77 to 119 s and allocated 3.5 GB more by Verilator's
-count. The whole block should therefore build within about 10 GB, but
-its compile and its test have not been measured.
-
-The multicast stage cannot be tested this way. Its netlist was
-synthesized with the default flit type (1,460 bits on ``head_flit_i``
-and ``stage_flit_o``), while the request router passes it 16-bit row
-numbers, and the width check stops the build.
+With the inverter that drives ``prdata_o[0]`` in the control netlist
+changed to a buffer, ``make gate-test-ctrl`` fails at the first check of
+``LAUNCH_STATUS`` (reads 0x100, expected 0x101).
 
 Not run
 =======
 
 The following has not been run or checked:
 
-* the layout of the bulk engine, both routers, the request agent and
-  every part of the target (the README lists the reasons),
-* a stitched netlist of the 16-SM block, so no crossing of the default
-  build is timed,
+* the layout of every unit and part missing from the README's layout
+  table,
+* a stitched netlist of the present RTL, and of the 16-SM block, so no
+  crossing of the present RTL or of the default build is timed,
 * nodes 1 to 3 of the stitched 4-SM netlist in ``make timing-block``,
   and the worst crossing between units other than the transaction
   barriers and the target,
@@ -1017,5 +588,6 @@ The following has not been run or checked:
   request router's netlist and timed only as part of the router,
 * the wires between units and the clock skew after placement, because
   ``make timing-block`` uses an ideal clock and no wire parasitics,
-* ``make gate-test`` on the whole stitched block, and a netlist test of
-  the multicast stage.
+* ``make gate-test`` on the whole stitched block, ``make xstart``,
+  ``make xstart-top`` and ``make gate-test-units`` on the present RTL,
+  and a netlist test of the multicast stage.

@@ -13,39 +13,26 @@ returned to the warp one register beat per cycle.
 Structure
 =========
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Module
-     - Contents
-   * - ``imd_req_agent``
-     - Issue skid register, copy limit, side-command steering, error and
-       scope reports
-   * - ``imd_req_send``
-     - Injection queue, the request link register with both channels'
-       credits and the bulk turn, and the own-rank flit register
-   * - ``imd_req_done``
-     - Completion queues of the scope unit, the transaction barriers and
-       the bulk engine, and their round-robin merge
-   * - ``imd_req_coalesce``
-     - Two staging buffers with their commands, lane addresses and
-       grouping results, and the selection of one flit's lanes per cycle
-   * - ``imd_req_check``
-     - Lane checks, destinations and the same-sector matrix, computed
-       in the cycle after the command beat
-   * - ``imd_req_image``
-     - Lane images of both staging buffers (2 x 32 lanes x 16 bytes)
-   * - ``imd_req_gather``
-     - Flit register, byte enables and the byte select from the lane
-       images
-   * - ``imd_req_tracker``
-     - Tracker allocation, posted-write bookkeeping and acknowledgments
-   * - ``imd_req_reassemble``
-     - Context and walk queues, response slots, lane extraction and the
-       warp response register
-   * - ``imd_req_assembly``
-     - Assembly register (4 beats x 32 lanes x 32 bits)
+====================== =============================================================================
+Module                 Contents
+====================== =============================================================================
+``imd_req_agent``      Issue skid register, copy limit, side-command steering, error and scope
+                       reports
+``imd_req_send``       Injection queue, the request link register with both channels' credits and
+                       the bulk turn, and the own-rank flit register
+``imd_req_done``       Completion queues of the scope unit, the transaction barriers and the bulk
+                       engine, and their round-robin merge
+``imd_req_coalesce``   Two staging buffers with their commands, lane addresses and grouping results,
+                       and the selection of one flit's lanes per cycle
+``imd_req_check``      Lane checks, destinations and the same-sector matrix, computed in the cycle
+                       after the command beat
+``imd_req_image``      Lane images of both staging buffers (2 x 32 lanes x 16 bytes)
+``imd_req_gather``     Flit register, byte enables and the byte select from the lane images
+``imd_req_tracker``    Tracker allocation, posted-write bookkeeping and acknowledgments
+``imd_req_reassemble`` Context and walk queues, response slots, lane extraction and the warp
+                       response register
+``imd_req_assembly``   Assembly register (4 beats x 32 lanes x 32 bits)
+====================== =============================================================================
 
 The coalescer selects one flit's lanes in one cycle and the gather stage
 forms the flit from the lane images in the next, so the coalescer sends
@@ -59,8 +46,9 @@ Boundary
 
 Every output of the agent comes from a register or from registers
 through a few gates, and no input reaches an output through logic, so
-the units around it can take its outputs late in the cycle. The node
-places no logic between the agent and its neighbors.
+the units around it can take its outputs late in the cycle. Apart from
+the gate that ``own_hold_o`` drives in the local memory multiplexer, the
+node places no logic between the agent and its neighbors.
 
 .. list-table::
    :header-rows: 1
@@ -102,8 +90,8 @@ places no logic between the agent and its neighbors.
        operation, warp, warp mask and status.
    * - ``own_hold_o``
      - Registered. It is set in the cycle after a command beat with
-       own-rank lanes is accepted, as before, and falls one cycle after
-       the last own-rank flit has entered the local queue.
+       own-rank lanes is accepted, and falls one cycle after the last
+       own-rank flit has entered the local queue.
    * - ``idle_o``
      - Registered. A beat or completion taken in a cycle clears it for
        the next, because work enters the agent only through those ports.
@@ -119,8 +107,8 @@ places no logic between the agent and its neighbors.
 
 The injection queue is passed when it is empty. A flit of the gather
 register goes to the link register or the own-rank flit register in the
-cycle it is formed, which is the cycle in which it used to leave the
-queue head, so the request path keeps its length. The exit hold is read
+cycle it is formed, so an empty queue adds no cycle to the request
+path. The exit hold is read
 at that step from ``hold_dest_i``, and a flit that has left the queue is
 counted as busy toward its destination. Because the hold takes effect one
 cycle after it is raised, the exit waits one cycle longer before it
@@ -129,7 +117,7 @@ specification).
 
 A side command leaves only when the injection queue and the own-rank
 register are empty, so every earlier write has been counted. Own-rank
-flits and the local port keep program order as before, because
+flits and the local port keep program order, because
 ``own_hold_o`` stays high from the cycle after the instruction's command
 beat until the target has taken its last own-rank flit from the own-rank
 register.
@@ -140,69 +128,47 @@ Storage
 The lane images and the assembly register are the two largest stores of
 the agent. Both are kept in flip-flops, each in a module of its own.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 12 34 34
-
-   * - Store
-     - Bits
-     - Written per cycle
-     - Read per cycle
-   * - Lane images (``imd_req_image``)
-     - 8,192
-     - One data beat: all 32 lanes, 4 to 16 byte positions each
-     - One flit: up to 32 lanes, each at the positions its sector
-       offset covers
-   * - Assembly register (``imd_req_assembly``)
-     - 4,096
-     - One flit: up to 32 lanes, all 4 beats of each
-     - One beat: all 32 lanes
+======================================== ===== ============================== ==============================
+Store                                    Bits  Written per cycle              Read per cycle
+======================================== ===== ============================== ==============================
+Lane images (``imd_req_image``)          8,192 One data beat: all 32 lanes, 4 One flit: up to 32 lanes, each
+                                               to 16 byte positions each      at the positions its sector
+                                                                              offset covers
+Assembly register (``imd_req_assembly``) 4,096 One flit: up to 32 lanes, all  One beat: all 32 lanes
+                                               4 beats of each
+======================================== ===== ============================== ==============================
 
 A RAM word would have to hold every lane, because every write and every
 read of either store touches the lanes in parallel. For the lane images
 that leaves one word per buffer, a depth of 2. The read could be started
 in the select cycle, when the buffer is already known, so the load path
 would keep its length, but the shallowest macro of the platform
-(``fakeregfile_32x46``) would be used at 2 of its 32 rows in 90 columns.
-That is about 9,200 µm² of macros per node against about 2,400 µm² of
-flip-flops. The assembly register leaves no address bit at all, because
+(``fakeregfile_32x46``) would be used at 2 of its 32 rows in 90 columns,
+at several times the area of the flip-flops. The assembly register leaves no address bit at all, because
 a write covers all 4 beats of a lane and a read covers all 32 lanes of
 one beat. A RAM would need 4 write ports or one macro per beat, each
 used at one row.
 
-The cut is made in the hierarchy instead. The lane images take 8,192 of
-the coalescer's 12,911 flip-flops, and with their write and buffer
-select they leave the coalescer for ``imd_req_image``, which the agent
-instantiates beside the coalescer and which is laid out as a part of its
-own (see `Layout`_). The assembly register and its beat select leave the
-reassembler for ``imd_req_assembly``, which stays inside the
-reassembler's part. Before the change the coalescer had 57,704 cells of
-its own and the reassembler 65,452 (next section).
+The cut is made in the hierarchy instead. The lane images, with their
+write and buffer select, are a module of their own (``imd_req_image``),
+which the agent instantiates beside the coalescer and which is laid out
+as a part of its own. The assembly register and its beat select are the
+module ``imd_req_assembly``, which stays inside the reassembler's part.
 
-The logic around the stores was reduced at the same time:
+The logic around the stores is kept small:
 
 * A data beat writes only the byte positions it fills, and a flit only
   the assembly lanes it serves.
 * The coalescer groups lanes from the working buffer's state only,
-  instead of grouping both buffers and picking one result.
+  rather than grouping both buffers and picking one result.
 * The gather stage selects each payload byte by the index of its winning
-  lane instead of a one-hot AND-OR over all 32 lanes.
+  lane rather than by a one-hot AND-OR over all 32 lanes.
 * A scattered lane bypasses the assembly register with its beat 0 value
   alone, because only the first beat can leave in the cycle of a
   scatter.
 
-Synthesis
-=========
-
-You can synthesize the agent alone with ``make synth-req_agent``. On the
-default build (16 SMs, 64 trackers) it maps to 205,021 cells with 24,755
-flip-flops and 45,056 RAM bits, with the parts of `Layout`_ kept as
-modules. The worst setup slack is +245 ps at the slow corner, on an
-output of the error report register (``err_o``), and every output of the
-agent meets the 375 ps of the constraints with at least that margin.
-
-Layout
-======
+Synthesis and layout
+====================
 
 The agent is too large to lay out whole, so ``make pnr`` lays it out as
 the seven parts below (``PNR_REQ_AGENT_PARTS`` in ``syn/pnr.mk``). Each
@@ -214,68 +180,42 @@ and the gather stage beside the coalescer, because the coalescer with
 both is past 60,000 cells, and the lane check stays inside the
 coalescer's part. The agent's own logic (the issue skid register, the
 copy count, the in-flight counts and the reports to the scope unit)
-belongs to no part and is not laid out, as for the target.
+belongs to no part and is not laid out.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 22 11 11 10 30
+The table gives the cells at 4 SMs from ``make pnr-synth-<part>``, and
+the cells and the worst setup slack at 16 SMs, at the slow corner before
+placement, from ``make synth-<part>``. The whole agent is
+``make synth-req_agent`` and ``make pnr-synth-req_agent``. Cells exclude
+the 11 RAM macros of the reassembler.
 
-   * - Part
-     - Module
-     - Cells, 4 SMs
-     - Cells, 16 SMs
-     - Slack (ps)
-     - Worst setup path at 16 SMs
-   * - ``req_coalesce``
-     - ``imd_req_coalesce`` with ``imd_req_check``
-     - 50,816
-     - 50,940
-     - −753.4
-     - ``issue_beat_i`` to ``own_accept_o``
-   * - ``req_image``
-     - ``imd_req_image``
-     - 36,384
-     - 36,384
-     - +35.7
-     - read buffer register to ``read_image_o``
-   * - ``req_gather``
-     - ``imd_req_gather``
-     - 28,062
-     - 28,062
-     - −607.6
-     - flit register to ``flit_o``
-   * - ``req_reassemble``
-     - ``imd_req_reassemble`` with its queues and ``imd_req_assembly``
-     - 56,386
-     - 56,386
-     - −505.5
-     - ``side_done_valid_i`` to ``side_done_ready_o``
-   * - ``req_tracker``
-     - ``imd_req_tracker``
-     - 8,524
-     - 8,524
-     - −618.8
-     - ``rsp_flit_i`` to ``posted_err_next_o``
-   * - ``req_send``
-     - ``imd_req_send``
-     - 12,618
-     - 12,618
-     - −455.6
-     - ``push_dest_i`` to ``sent_o``
-   * - ``req_done``
-     - ``imd_req_done``
-     - 3,696
-     - 3,696
-     - −617.9
-     - ``done_valid_i`` to ``merged_o``
+================== ============================== ======= ======= ====== ==============================
+Part               Module                         Cells,  Cells,  Slack  Worst setup path at 16 SMs
+                                                  4 SMs   16 SMs  (ps)
+================== ============================== ======= ======= ====== ==============================
+``req_coalesce``   ``imd_req_coalesce`` with      50,816  50,940  −753.4 ``issue_beat_i`` to
+                   ``imd_req_check``                                     ``own_accept_o``
+``req_image``      ``imd_req_image``              36,384  36,384  +35.7  read buffer register to
+                                                                         ``read_image_o``
+``req_gather``     ``imd_req_gather``             28,062  28,062  −607.6 flit register to ``flit_o``
+``req_reassemble`` ``imd_req_reassemble`` with    56,386  56,386  −505.5 ``side_done_valid_i`` to
+                   its queues and                                        ``side_done_ready_o``
+                   ``imd_req_assembly``
+``req_tracker``    ``imd_req_tracker``            8,524   8,524   −618.8 ``rsp_flit_i`` to
+                                                                         ``posted_err_next_o``
+``req_send``       ``imd_req_send``               12,618  12,618  −455.6 ``push_dest_i`` to ``sent_o``
+``req_done``       ``imd_req_done``               3,696   3,696   −617.9 ``done_valid_i`` to
+                                                                         ``merged_o``
+``req_agent``      ``imd_req_agent``, the parts   205,660 205,021 +245.1 error report register to
+                   kept                                                  ``err_o``
+================== ============================== ======= ======= ====== ==============================
 
-The cells at 4 SMs come from ``make pnr-synth-<part>``, and the cells and
-slack at 16 SMs from ``make synth-<part>``, timed at the slow corner
-before placement. Cells exclude the 11 RAM macros of the reassembler.
-``make pnr-synth-req_agent`` maps the whole agent at 4 SMs to 205,660
-cells, of which the agent's own logic holds 7,561. Before the parts were
-kept it mapped to 193,546, and the difference comes from the kept
-hierarchy, across which synthesis does not optimize.
+At 16 SMs the whole agent has 24,755 flip-flops and 45,056 RAM bits. At
+4 SMs its own logic outside the parts holds 7,561 cells. Its worst slack
+is at its own ports, which are all driven from registers or from
+registers through a few gates.
+
+Of the parts, only ``req_done`` has been laid out (``make pnr-req_done``),
+and the README gives its result.
 
 Part boundaries
 ---------------
@@ -285,39 +225,30 @@ They select the buffer they read with their own copy of the gather
 stage's buffer register, which loads the coalescer's working buffer in
 every cycle as the gather stage's register does, so their outputs come
 from flops through one multiplexer. The reassembler registers its
-load-completion report to the scope unit itself, which the agent used to
-do. The other parts miss the rule on the outputs below.
+load-completion report to the scope unit itself. The other parts miss the rule on the outputs below.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 18 46 36
-
-   * - Part
-     - Outputs later than 20% of the period
-     - Of those, reached from an input
-   * - ``req_coalesce``
-     - every output but ``side_valid_o``, ``side_cmd_o`` and
-       ``image_write_buf_o``
-     - ``issue_ready_o``, ``own_accept_o``, ``own_pending_o``,
-       ``idle_o``, ``alloc_o``, ``select_o``, ``walk_valid_o``,
-       ``ctx_valid_o``, ``local_err_valid_o`` and the three image write
-       outputs
-   * - ``req_gather``
-     - ``flit_o``
-     - ``flit_o`` (from ``image_i``)
-   * - ``req_reassemble``
-     - ``side_done_ready_o``, ``free_o``
-     - ``side_done_ready_o``
-   * - ``req_tracker``
-     - ``posted_err_next_o``, ``query_responded_o``
-     - both
-   * - ``req_send``
-     - ``sent_o``, ``sent_write_o``, ``sent_dest_o``, ``sent_flit_o``,
-       ``head_own_o``, ``head_dest_o``, ``drained_o``
-     - all but ``drained_o``
-   * - ``req_done``
-     - ``merged_valid_o``, ``merged_o``, ``pushed_o``
-     - all three
+================== ============================== ==================================================
+Part               Outputs later than 20% of the  Of those, reached from an input
+                   period
+================== ============================== ==================================================
+``req_coalesce``   every output but               ``issue_ready_o``, ``own_accept_o``,
+                   ``side_valid_o``,              ``own_pending_o``, ``idle_o``, ``alloc_o``,
+                   ``side_cmd_o`` and             ``select_o``, ``walk_valid_o``, ``ctx_valid_o``,
+                   ``image_write_buf_o``          ``local_err_valid_o`` and the three image write
+                                                  outputs
+``req_gather``     ``flit_o``                     ``flit_o`` (from ``image_i``)
+``req_reassemble`` ``side_done_ready_o``,         ``side_done_ready_o``
+                   ``free_o``
+``req_tracker``    ``posted_err_next_o``,         both
+                   ``query_responded_o``
+``req_send``       ``sent_o``, ``sent_write_o``,  all but ``drained_o``
+                   ``sent_dest_o``,
+                   ``sent_flit_o``,
+                   ``head_own_o``,
+                   ``head_dest_o``, ``drained_o``
+``req_done``       ``merged_valid_o``,            all three
+                   ``merged_o``, ``pushed_o``
+================== ============================== ==================================================
 
 These outputs carry the agent's handshakes between its parts within one
 cycle: the coalescer's selection into the gather stage, the tracker and
@@ -329,8 +260,3 @@ register to register has at least +919 ps (the coalescer). The ports
 were listed with an OpenSTA query of the netlists of ``make
 synth-<part>``, for outputs with negative slack and for paths from any
 input to any output, and no make target writes that list.
-
-Only the completion merge has been laid out. ``make pnr-req_done``
-routes every net with no DRC violation and fails on setup slack alone,
-−659.9 ps at WC, on the path from ``done_valid_i`` to ``merged_o``. The
-other parts have not been laid out (``make pnr-<part>``).

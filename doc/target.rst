@@ -20,74 +20,56 @@ Structure
 
 The target is split into these modules.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Module
-     - Contents
-   * - ``imd_target``
-     - Connects the parts below, and takes the local entries in order
-   * - ``imd_target_core``
-     - Initialization sweep, bank port registers, the register of the
-       operation reading its banks, error injection, scrub queue and
-       error report
-   * - ``imd_target_ingress``
-     - The two channel queues and the local queue
-   * - ``imd_target_banks``
-     - The bank macros, the select of each macro between its port
-       register and the write-back, and the read decoding
-   * - ``imd_target_flit``
-     - Head of one flit queue: checks, word sorting and encoding, the
-       offer registers of its plain words and of its one operation,
-       retirement, and on the bulk queue the register of the waiting
-       barrier update. Used for the ordered queue, the bulk queue and
-       own-rank flits
-   * - ``imd_target_warp``
-     - Head of the local queue for local-port warps, as the three parts
-       below
-   * - ``imd_target_warp_load``
-     - Decode of a warp as it leaves the local queue: lane checks, one
-       word compare per pair of lanes, the leader of each word, the byte
-       merge and encoding of writes, and the decode register of two
-       warps
-   * - ``imd_target_warp_head``
-     - The head register, its pending lanes, read sharing, the offer
-       register of one merge, the local response slot count and the
-       order of the decode register
-   * - ``imd_target_warp_picks``
-     - The same-address hold and the offer registers of a quarter of the
-       banks, with one ``imd_target_warp_bank`` per bank
-   * - ``imd_target_warp_bank``
-     - The next lane of one bank, with its row and encoded write data
-   * - ``imd_target_arb``
-     - Per-bank grants from the offer registers, the remote share and
-       the choice of the one operation that enters the atomic pipeline
-   * - ``imd_target_rsp``
-     - Response slots of the ordered queue and of own-rank flits
-   * - ``imd_target_lrsp``
-     - Responses of the local port, as one ``imd_target_lrsp_slots`` and
-       four ``imd_target_lrsp_lanes``
-   * - ``imd_target_lrsp_slots``
-     - Response slots of the local port, lane status and the local write
-       completions
-   * - ``imd_target_lrsp_lanes``
-     - Local response data of eight lanes and their crossbar from the banks
-   * - ``imd_slot_ring``
-     - In-order slot bookkeeping shared by both response modules
-   * - ``imd_target_merge``
-     - Response output queue and its grants to the three response sources
-   * - ``imd_txbar``
-     - Barrier waits: the wait head, the table of 64 waiters and the
-       completion beats
-   * - ``imd_target_bulk``
-     - Error state per source and copy, and the bulk acknowledgments
-       with the write-backs each one waits for
-   * - ``imd_atomic``
-     - The read-modify-write pipeline: four stages and the write-back
-       register
-   * - ``imd_target_pkg``
-     - Types shared by these modules
+============================ =============================================================
+Module                       Contents
+============================ =============================================================
+``imd_target``               Connects the parts below, and takes the local entries in
+                             order
+``imd_target_core``          Initialization sweep, bank port registers, the register of
+                             the operation reading its banks, error injection, scrub
+                             queue and error report
+``imd_target_ingress``       The two channel queues and the local queue
+``imd_target_banks``         The bank macros, the select of each macro between its port
+                             register and the write-back, and the read decoding
+``imd_target_flit``          Head of one flit queue: checks, word sorting and encoding,
+                             the offer registers of its plain words and of its one
+                             operation, retirement, and on the bulk queue the register of
+                             the waiting barrier update. Used for the ordered queue, the
+                             bulk queue and own-rank flits
+``imd_target_warp``          Head of the local queue for local-port warps, as the three
+                             parts below
+``imd_target_warp_load``     Decode of a warp as it leaves the local queue: lane checks,
+                             one word compare per pair of lanes, the leader of each word,
+                             the byte merge and encoding of writes, and the decode
+                             register of two warps
+``imd_target_warp_head``     The head register, its pending lanes, read sharing, the
+                             offer register of one merge, the local response slot count
+                             and the order of the decode register
+``imd_target_warp_picks``    The same-address hold and the offer registers of a quarter
+                             of the banks, with one ``imd_target_warp_bank`` per bank
+``imd_target_warp_bank``     The next lane of one bank, with its row and encoded write
+                             data
+``imd_target_arb``           Per-bank grants from the offer registers, the remote share
+                             and the choice of the one operation that enters the atomic
+                             pipeline
+``imd_target_rsp``           Response slots of the ordered queue and of own-rank flits
+``imd_target_lrsp``          Responses of the local port, as one
+                             ``imd_target_lrsp_slots`` and four ``imd_target_lrsp_lanes``
+``imd_target_lrsp_slots``    Response slots of the local port, lane status and the local
+                             write completions
+``imd_target_lrsp_lanes``    Local response data of eight lanes and their crossbar from
+                             the banks
+``imd_slot_ring``            In-order slot bookkeeping shared by both response modules
+``imd_target_merge``         Response output queue and its grants to the three response
+                             sources
+``imd_txbar``                Barrier waits: the wait head, the table of 64 waiters and the
+                             completion beats
+``imd_target_bulk``          Error state per source and copy, and the bulk
+                             acknowledgments with the write-backs each one waits for
+``imd_atomic``               The read-modify-write pipeline: four stages and the
+                             write-back register
+``imd_target_pkg``           Types shared by these modules
+============================ =============================================================
 
 Queues
 ======
@@ -322,31 +304,26 @@ The target is not idle while an update waits in the register or an
 acknowledgment waits for its write-backs, so a block exit waits for
 both. Reset clears the register and the acknowledgment queue.
 
-Bank arbitration
-================
+Bank pipeline
+=============
 
 A bank access takes three registered stages, so no path runs from the
 state of one part of the target through a second part into a third in
 one cycle.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 15 85
-
-   * - Stage
-     - Work
-   * - Offer
-     - Every head registers what it asks for in the next cycle, decided
-       from its own registers and the same-address hold: per bank the
-       request, row, write flag, encoded write data and pair mask, and
-       for every operation source the one operation with its words
-   * - Grant
-     - ``imd_target_arb`` reads only the offer registers and its own
-       registers, grants every bank, loads the bank port registers and
-       clears the granted words in their heads
-   * - Bank
-     - Each macro takes its port register, or the write-back of the
-       atomic pipeline on the banks it writes, and is read or written
+======= ====================================================================
+Stage   Work
+======= ====================================================================
+Offer   Every head registers what it asks for in the next cycle, decided from
+        its own registers and the same-address hold: per bank the request,
+        row, write flag, encoded write data and pair mask, and for every
+        operation source the one operation with its words
+Grant   ``imd_target_arb`` reads only the offer registers and its own
+        registers, grants every bank, loads the bank port registers and
+        clears the granted words in their heads
+Bank    Each macro takes its port register, or the write-back of the atomic
+        pipeline on the banks it writes, and is read or written
+======= ====================================================================
 
 A word granted in one cycle is therefore never offered in the next, and
 an operation granted in cycle t enters the atomic pipeline in cycle t+1,
@@ -358,9 +335,10 @@ decodes every read word into a register of its own, so the response
 modules take the decoded words and their poison two cycles after the
 read.
 
-Every bank grants independently every cycle, and a head keeps the words
-it was not granted for a later cycle. These are the requesters of a bank,
-in priority order.
+The bank stage adds one cycle to every access. Every bank grants
+independently every cycle, and a head keeps the words it was not granted
+for a later cycle. These are the requesters of a bank, in priority
+order.
 
 #. The write-back of the atomic pipeline in the next cycle, reserved
    for the operation in the round stage whether or not it writes.
@@ -390,16 +368,25 @@ The floating-point wait of the atomic pipeline is compared against the
 copies of the read and correct stages by bank pair and word position
 only, so an operation on another row of the same banks waits as well.
 
-*Pair rule.* When a flit accesses both words of an aligned 8-byte pair
-with plain reads or writes, their two banks are granted together or not
-at all, and a held word holds its partner too. A 64-bit atomic reads both
+Access rules at the banks
+=========================
+
+Pairs
+-----
+
+When a flit accesses both words of an aligned 8-byte pair with plain
+reads or writes, their two banks are granted together or not at all, and
+a held word holds its partner too. A 64-bit atomic reads both
 words in one cycle. A 64-bit value is therefore never seen half written.
 Words of different pairs may still be granted in different cycles. The
 rule covers own-rank flits in the local queue as well, but not local-port
 warps, whose lanes are 32-bit accesses granted bank by bank.
 
-*Waves.* A local warp is served in waves. Every bank offers one pending
-lane that uses it, and keeps the next eligible lane beside it, so a grant
+Local warps
+-----------
+
+A local warp is served in waves. Every bank offers one pending lane that
+uses it, and keeps the next eligible lane beside it, so a grant
 only selects between the two. The first lanes of a warp are picked from
 the decode register as it moves up. While the head has a pending lane
 that is not on offer it cannot retire, so the banks pick from the head,
@@ -411,8 +398,8 @@ that the entry it picks from is also chosen by its own registers. A bank
 moves on to the next lane when its lane is granted, when its lane becomes
 held, or when it offers none. The lanes that access one word are served
 by one access, led by the lowest of them, so a warp whose lanes all use
-one word takes one wave. For a read,
-every lane on the word gets the value of that read. For a write, the
+one word takes one wave. For a read, every lane on the word gets the
+value of that read. For a write, the
 lanes are merged when the warp is decoded: the byte enables are OR-ed,
 and each byte comes from the highest lane that enables it. The merged
 word is encoded before the decode register and written in one bank
@@ -425,8 +412,11 @@ byte of the word. A merged write that covers all four bytes replaces such
 a word even where each lane alone wrote part of it. A lane that loses its
 bank to a higher-priority requester stays pending and joins a later wave.
 
-*Same-address hold.* A plain read or write is not offered while its word
-is in the offer register of any operation source, in the register of the
+Same-address hold
+-----------------
+
+A plain read or write is not offered while its word is in the offer
+register of any operation source, in the register of the
 operation reading its banks, or in the correct, execute or round stage
 of the atomic pipeline. Each head decides this from those registers when it
 registers its offer, so the hold never waits for a grant. An operation
@@ -439,7 +429,7 @@ ahead on its word, since it takes that operation's result by
 forwarding.
 
 Remote share
-------------
+============
 
 The remote share is set in sixteenths (``REMOTE_SHARE``, 0 to 16, larger
 values act as 16). The arbiter keeps a signed deficit in sixteenths of a
@@ -478,78 +468,27 @@ or wait, or a scrub. It passes four stages of work and then the write-back
 register, which drives the bank write and the completion straight from
 flops. An operation that enters in cycle T writes its banks in cycle T+4.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 15 10 75
-
-   * - Stage
-     - Cycle
-     - Work
-   * - Read
-     - T
-     - The operation wins its banks (both words of a 64-bit operation) and
-       reads them, with ``enter_i`` high
-   * - Correct
-     - T+1
-     - SECDED correction of ``read_code_i``, the forwarding multiplexer,
-       floating-point unpack and classification, and the register of the
-       ECC report
-   * - Execute
-     - T+2
-     - Integer function, merge, barrier update, floating-point exponent
-       compare, alignment, add and normalize
-   * - Round
-     - T+3
-     - Floating-point rounding and ECC encoding into the write-back
-       register
-   * - Write-back
-     - T+4
-     - The register drives the bank write, ``done_o`` and the forwarded
-       value
+========== ===== ===================================================================================
+Stage      Cycle Work
+========== ===== ===================================================================================
+Read       T     The operation wins its banks (both words of a 64-bit operation) and reads them,
+                 with ``enter_i`` high
+Correct    T+1   SECDED correction of ``read_code_i``, the forwarding multiplexer, floating-point
+                 unpack and classification, and the register of the ECC report
+Execute    T+2   Integer function, merge, barrier update, floating-point exponent compare,
+                 alignment, add and normalize
+Round      T+3   Floating-point rounding and ECC encoding into the write-back register
+Write-back T+4   The register drives the bank write, ``done_o`` and the forwarded value
+========== ===== ===================================================================================
 
 The correct stage only unpacks and classifies the floating-point
-operands, and the execute stage compares and aligns them. Behind the bank
-read, the correction and the forwarding multiplexer, the whole alignment
-left the correct stage 107 ps short of the period. With the shift moved
-to the execute stage it was 90 ps short, and with the magnitude compare
-moved as well it kept 137 ps, below the 190 ps margin that every stage
-keeps, while the execute stage had 500 ps to spare (``make synth-atomic``).
+operands, and the execute stage compares and aligns them, because the
+correct stage already holds the bank read, the SECDED correction and the
+forwarding multiplexer.
 
-``make synth-atomic`` synthesizes the unit alone in the default build
-(16 SMs, 32 banks) with ``syn/imd.sdc``, so ``read_code_i`` arrives at 30 %
-of the period and every output is due at 20 %. The unit maps to 12,776
-cells and 1,152 flops, and its worst slack before placement is +214 ps, on
-``correct_stage_o`` from the ``correct_valid`` flop at 161 ps.
+The ports of ``imd_atomic`` are these.
 
-.. list-table:: Worst slack of each stage before placement (``make synth-atomic``)
-   :header-rows: 1
-   :widths: 20 50 30
-
-   * - Stage
-     - Worst path
-     - Slack (ps)
-   * - Correct
-     - ``read_code_i`` through correction and forwarding to the
-       floating-point unpack register
-     - +292
-   * - Correct
-     - ``read_code_i`` to the registered ECC report
-     - +277
-   * - Correct
-     - ``read_code_i`` through correction and forwarding to the execute
-       registers
-     - +389
-   * - Execute
-     - Floating-point compare, alignment, add and leading-zero count
-     - +562
-   * - Execute
-     - Forwarded operand through the integer function
-     - +608
-   * - Round
-     - Rounding and ECC encoding into ``wb_code_o``
-     - +582
-
-.. list-table:: Ports of ``imd_atomic``
+.. list-table::
    :header-rows: 1
    :widths: 25 12 63
 
@@ -588,25 +527,18 @@ input reaches an output in the same cycle.
 Forwarding sources, youngest first, for each word of an operation in the
 correct stage:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Source
-     - Use
-   * - Execute stage (one ahead)
-     - The value is taken at the start of the execute stage from the round
-       stage's register. Integer results only
-   * - Round stage (two ahead)
-     - The registered integer result
-   * - Write-back register (three ahead)
-     - The final value, rounded floating-point results included
-   * - Written register (four ahead)
-     - The value written in the previous cycle. An operation four behind
-       the write of its word shares the bank with that write instead of
-       reading it
-   * - Bank
-     - The corrected read data
+================================= ==================================================================
+Source                            Use
+================================= ==================================================================
+Execute stage (one ahead)         The value is taken at the start of the execute stage from the
+                                  round stage's register. Integer results only
+Round stage (two ahead)           The registered integer result
+Write-back register (three ahead) The final value, rounded floating-point results included
+Written register (four ahead)     The value written in the previous cycle. An operation four behind
+                                  the write of its word shares the bank with that write instead of
+                                  reading it
+Bank                              The corrected read data
+================================= ==================================================================
 
 Every source carries the poison of each word with its value. An integer
 operation right behind another on the same word therefore takes its
@@ -707,30 +639,18 @@ Response space
 Each head reserves response space from a pool of its own, so two heads
 never take one slot and no head waits on another's pool.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 30 15 25
-
-   * - Pool
-     - Reserved by
-     - Entries
-     - Module
-   * - Ordered slots
-     - Ordered flit head, as a flit moves up
-     - ``RspSlots`` (8)
-     - ``imd_target_rsp``
-   * - Own-rank slots
-     - Own-rank flit head, as a flit moves up
-     - ``RspSlots`` (8)
-     - ``imd_target_rsp``
-   * - Bulk acknowledgments
-     - Bulk head, as the last flit of a copy moves up
-     - ``AckDepth`` (4)
-     - ``imd_target_bulk``
-   * - Local slots
-     - Warp head, as a warp enters its decode register
-     - ``LocalSlots`` (8)
-     - ``imd_target_lrsp``
+==================== ============================== ================== ==============================
+Pool                 Reserved by                    Entries            Module
+==================== ============================== ================== ==============================
+Ordered slots        Ordered flit head, as a flit   ``RspSlots`` (8)   ``imd_target_rsp``
+                     moves up
+Own-rank slots       Own-rank flit head, as a flit  ``RspSlots`` (8)   ``imd_target_rsp``
+                     moves up
+Bulk acknowledgments Bulk head, as the last flit of ``AckDepth`` (4)   ``imd_target_bulk``
+                     a copy moves up
+Local slots          Warp head, as a warp enters    ``LocalSlots`` (8) ``imd_target_lrsp``
+                     its decode register
+==================== ============================== ================== ==============================
 
 A flit head keeps the count of free entries of its pool and the index of
 its next slot in registers of its own. The count drops at the edge that
@@ -747,17 +667,12 @@ free local slots, which drops as a warp enters the decode register and
 rises in the cycle after a local response leaves, and it reserves against
 that count. The local response module allocates the slot one cycle
 later, so its own count is never below the warp head's and it always has
-room. The local pool holds eight slots. With five, a local flood left
-gaps behind the registered bank data and crossbar result of the local
-response path, and ``share_drop`` and ``release_mixed_wait`` failed. A
-remote load holds its slot for seven cycles, from the cycle it moves up
-to the cycle its head counts the slot free again. The ordered and
-own-rank pools hold eight slots, so back-to-back loads move up one per
-cycle with a slot to spare. At a remote share of 4/16 under a local
-flood, ``make test-top TOP_CONFIGS=16sm_256k TOP_ONLY=share`` then
-measures 8,000 remote words in every 1,000-cycle window, the most one
-flit per cycle can carry. With six slots, loads moved up six in every
-seven cycles and the same test measured 6,856.
+room. A remote load holds its slot for seven cycles, from the cycle it
+moves up to the cycle its head counts the slot free again. The ordered
+and own-rank pools hold eight slots, so back-to-back loads move up one
+per cycle with a slot to spare. The local pool holds eight slots as
+well, so a local flood leaves no gaps behind the registered bank data and
+crossbar of the local response path.
 
 The response output grants every source while its queue has room for a
 flit from each of them, and otherwise one source at a time in turn. Its
@@ -787,21 +702,18 @@ given in the cycle in which the banks are read. The banks register the
 decoded data of the next cycle, and in the cycle after that the crossbar
 gives each lane the word of its bank and writes it into the lane's slot.
 The response is driven from the output registers of the slots, so a warp
-whose last wave is read in cycle ``T`` can leave in cycle ``T + 3``.
+whose last wave is read in cycle ``T`` can leave in cycle ``T + 3``. The
+decode register adds one cycle to a local warp, and the registered
+crossbar one more to a local read.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Module
-     - Contents
-   * - ``imd_target_lrsp_slots``
-     - Slot ring, write flags, lane status and poison, and the two-cycle
-       delay of the read lanes
-   * - ``imd_target_lrsp_lanes``
-     - One per group of eight lanes: the crossbar from every bank to its
-       lanes, their data in every slot and copies of the allocation and
-       drain pointers
+========================= ==========================================================================
+Module                    Contents
+========================= ==========================================================================
+``imd_target_lrsp_slots`` Slot ring, write flags, lane status and poison, and the two-cycle delay of
+                          the read lanes
+``imd_target_lrsp_lanes`` One per group of eight lanes: the crossbar from every bank to its lanes,
+                          their data in every slot and copies of the allocation and drain pointers
+========================= ==========================================================================
 
 ``local_write_done_o`` pulses once per local-port write, in acceptance
 order, in the cycle after its last word or merge is written. Because the
@@ -824,35 +736,16 @@ With the define ``IMD_ASAP7_MACROS`` (set by ``make synth`` and
 bank uses the lowest 512 rows of the same macro and the top two address
 bits are tied low.
 
-.. list-table:: Mappings of a 512 by 39 bank
-   :header-rows: 1
-
-   * - Mapping
-     - Macros per target
-     - Macro area per bank
-     - Read data
-   * - One ``fakeram7_2048x39``, a quarter used
-     - 32
-     - 3,387 um\ :sup:`2`
-     - straight from the macro
-   * - Four ``fakeram7_128x64`` rows
-     - 128
-     - 1,445 um\ :sup:`2`
-     - four-way multiplexer
-   * - ``fakeram7_256x34`` and ``fakeram7_256x32`` side by side, two rows
-     - 128
-     - 1,452 um\ :sup:`2`
-     - two-way multiplexer
-
-The first mapping was chosen. Every fake macro of the platform has the
-same access and setup times, so a smaller macro gains no time, while the
-other mappings add a multiplexer after the macro. That multiplexer would
-sit in the atomic pipeline's correction stage, which already holds the
-macro output, the SECDED correction and the forwarding multiplexer. One
-macro per bank also leaves the macro placer 32 blocks instead of 128 and
-keeps the same wrapper as the default build. The cost is area, about
-108,000 um\ :sup:`2` of macros per target against 46,000. A taped-out
-64 KiB build would use a compiled 512 by 39 macro instead.
+Four ``fakeram7_128x64`` rows, or a ``fakeram7_256x34`` and a
+``fakeram7_256x32`` side by side in two rows, would take less than half
+the macro area. Every fake macro of the platform has the same access and
+setup times, so a smaller macro gains no time, while those mappings add a
+multiplexer after the macro. That multiplexer would sit in the atomic
+pipeline's correct stage, which already holds the macro output, the
+SECDED correction and the forwarding multiplexer. One macro per bank
+also leaves the macro placer 32 blocks instead of 128 and keeps the same
+wrapper as the default build. A taped-out 64 KiB build would use a
+compiled 512 by 39 macro instead.
 
 Room for later units
 ====================
@@ -865,411 +758,239 @@ Testing
 
 ``make test-target`` builds the testbench in ``build/target/`` for the
 default build and for a 16-bank, 96 KiB build without ECC, and runs every
-test on each. To run one test alone, pass its task name to the
-built simulator (``+test=test_pipe_pair_grant``). A configuration variable on the command line builds that
-configuration alone. The testbench keeps its own memory model, computes
+test on each. To run one test alone, pass its task name to the built
+simulator (``+test=test_pipe_pair_grant``). A configuration variable on
+the command line builds that configuration alone. The testbench keeps its own memory model, computes
 integer atomic results from the instruction definitions and floating-point
 results with the host's floating-point arithmetic through DPI-C.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - What it checks
-   * - ``sweep_first_cycle``
-     - Sweep length, no port ready and no credit returned during the
-       sweep, a local access accepted in the first cycle after it
-   * - ``loads_stores``
-     - Loads and stores on the ordered queue, own-rank flits and the local
-       port
-   * - ``waves``
-     - Conflict-free, same-bank and broadcast warps and their wave counts
-   * - ``partial_writes``
-     - Sub-word stores from every queue, merged in the atomic pipeline
-   * - ``local_queue_order``
-     - Program order between local-port warps and own-rank flits on one
-       word
-   * - ``atomics``
-     - Every function, 32 and 64 bits, compare-and-swap in both halves,
-       floating-point functions
-   * - ``forwarding``
-     - Dependent chains on one word mixing integer and floating-point
-       functions, and their throughput
-   * - ``same_word_across_queues``
-     - Adds from the ordered and local queues on one word return every
-       value of one serial order
-   * - ``ecc_scrub_poison``
-     - Injection, correction, one report per error, scrub, poison through
-       forwarded atomics, repair by a full-word store
-   * - ``scrub_vs_store``
-     - A store right after a correcting load survives the scrub
-   * - ``pair_atomicity``
-     - A remote 64-bit store whose high bank is busy against an own-rank
-       64-bit add on the pair
-   * - ``bulk_ack_order``
-     - At every acknowledgment, every word of the copy is already in its
-       bank, and a copy's first error reaches its acknowledgment
-   * - ``refusals``
-     - Exited target, foreign cluster, out-of-range sectors and lanes,
-       unsupported operations
-   * - ``remote_share``
-     - Remote bank cycles per 1,000-cycle window under saturating local
-       reads
-   * - ``random_backpressure``
-     - Random traffic on every queue with backpressure on both responses
-   * - ``pipe_fp_then_int``
-     - A floating-point operation, then an integer one on the same word
-       the next cycle. The integer operation returns the rounded result
-       and waits at most two cycles
-   * - ``pipe_held_operand``
-     - Integer add on the low word, FP add on the high word and a 64-bit
-       add on the pair, back to back. The 64-bit add returns both updated
-       words
-   * - ``pipe_poison_forward``
-     - Two integer adds in consecutive cycles on a word with a double-bit
-       error. Both return poison and the word stays uncorrectable
-   * - ``pipe_poison_per_word``
-     - A 64-bit add on a pair with a poisoned low word, then a 32-bit add
-       on the high word the next cycle. The first returns poison and
-       writes nothing, the second completes
-   * - ``pipe_same_address_hold``
-     - A local load of a word the cycle after an add on it, from the own
-       rank in program order and from a remote source at growing
-       distances. A load granted after the add returns the added value
-   * - ``pipe_pair_grant``
-     - A remote 64-bit load whose low bank is contended against an
-       own-rank 64-bit store on the pair. The load returns all old or all
-       new data, and the pair is seen held back while one bank is free
-   * - ``pipe_scrub_after_load``
-     - A local load corrects a word and an add reaches the word before its
-       scrub. The word ends with the add's result, and a later read finds
-       no error
-   * - ``pipe_write_back_bank``
-     - An add from the ordered or own-rank queue followed by ordered
-       stores that write every bank of its sector in other rows, one flit
-       per cycle. The add's word takes exactly one bank write, and every
-       word reads back its last value
-   * - ``msg_bulk_ack_order``
-     - The first flit of a two-flit copy is granted in part under bank
-       conflicts. The acknowledgment leaves only when both flits are in
-       the banks
-   * - ``error_count``
-     - Three faulty words in one read give one report whose ``extra``
-       field counts the other two
-   * - ``local_write_merge``
-     - Remote loads race one local write whose lanes meet on one word,
-       first two full lanes, then all 32 lanes with random byte enables
-       and a partial union in every other round. Every load returns the
-       word before or after the whole write, the word takes exactly one
-       bank write and at most one merge. Over an uncorrectable word, a
-       full union repairs it and a partial union poisons every enabling
-       lane
-   * - ``txbar_basic``
-     - Own expect, waits that park, finish at once or fail with
-       ``StRange`` and ``StAlign``, remote and own stores with
-       ``txbar_en``, an arrive that flips, then a two-packet bulk copy that
-       counts into the next phase with at most one update per packet
-   * - ``txbar_combine``
-     - Four ordered store flits in one 128-byte block make one update, and
-       eight own-rank flits in two blocks make two to four. The expect
-       that follows completes the phase
-   * - ``txbar_wake_many``
-     - Five warps on one barrier complete in one beat under backpressure
-       while a waiter on another barrier stays parked, then a second phase
-       with waits and arrives in the local queue
-   * - ``txbar_poison``
-     - An arrive on a barrier with a double-bit error writes nothing, is
-       reported, and wakes both parked warps with ``StPoison``. A later
-       wait completes with ``StPoison``. Without ``ECC`` the barrier
-       completes normally
-   * - ``txbar_bulk_rate``
-     - Sixteen packets with and without a barrier on the banks of each
-       packet's first flit. At 32 banks the counted copy runs at 90% or
-       more of the uncounted one, with at least one update per packet and
-       at most one per flit, and at its acknowledgment every data word and the barrier are in
-       the banks. Then the same copy beside ordered stores counted into
-       the barrier and ordered atomics, with every counted word in the
-       banks when the wait wakes, and a copy onto a poisoned barrier
-   * - ``local_write_done``
-     - One completion pulse per local write under response backpressure,
-       with merged lanes and lanes out of range
-   * - ``reset_mid_traffic``
-     - Reset during traffic, then zero memory and the first access after
-       the sweep
-   * - ``pipe_cas_local_store``
-     - A remote CAS and a local-port store to one word, presented at
-       their ports in the same cycle and up to 2 cycles apart either way,
-       with a compare that matches the old value, the stored value or
-       neither, and a full or partial store. The CAS's old value and the
-       word that remains must both come from one serial order of the two
-   * - ``pipe_correct_then_store``
-     - A load corrects a single-bit error in a word and a store to the
-       word follows at once or up to 2 cycles later, on the ordered
-       queue, as own-rank flits, on the local port and across the local
-       queue. Reads on every path return the stored data, and no error is
-       reported for the word after the load's own report
-   * - ``pipe_atomic_then_writes``
-     - An atomic (integer and floating-point, 32 and 64 bits, remote and
-       own-rank) followed by plain writes to other rows of its bank in
-       every cycle for at least ten cycles, and in a second variant a
-       write to the atomic's word 1 to 8 cycles after it. Every write
-       lands, and the atomic's word ends with its result or the later
-       write
-   * - ``pipe_pools_full``
-     - Ordered, own-rank, copy-acknowledgment and local response pools
-       filled to two below, one below and exactly their size with no
-       response credit returned and ``lmem_rsp_ready_i`` low, then one more
-       request on every queue in the same cycle and more behind it.
-       Once backpressure lifts, at once or at random, every flit, warp
-       and copy gets exactly one response with the model's data. Then
-       each pool is filled in turn to its size while the others are two
-       below, and each in turn to one below while the others are full,
-       behind a merge queue already full of responses. Three stores are
-       offered on every head in the same cycle. After 100 cycles the
-       banks must hold exactly the stores whose heads had a free slot in
-       their own pool, the local queue stopping at its first entry that
-       has none, and the ordered and bulk credits must match. Every
-       request then gets exactly one response
-   * - ``pipe_warp_partial``
-     - Local warps with one lane per bank in shuffled lane order, reads
-       and writes, while ordered and bulk flits take the low half of the
-       banks at a remote share of 16/16. The warps must take longer than
-       alone, and every lane returns its own word's data in lane order
-   * - ``pipe_int_then_fp``
-     - A remote exchange of 2.0 and an own-rank FP add of 1.0 on a word
-       holding 1.0, the second offered 6 cycles before to 6 cycles after
-       the first, with the queues both ways round. Both returned values
-       and the word match one serial order, and each order is seen
-   * - ``pipe_fp_then_int_offsets``
-     - An FP add whose sum rounds up and an integer add of 1 on its word
-       from the other queue, swept in the same way. When the FP add goes
-       first, the integer add returns the rounded sum and the word ends
-       one above it
-   * - ``pipe_cas_after_cas``
-     - A remote CAS of 0 to 3, then a remote CAS of 0 to 5 on the word 1
-       to 8 cycles later, with stores of 2 to the following rows of its
-       bank offered one per cycle around them, from the local port and
-       from the own rank. The second CAS returns 3, the word ends 3 and
-       every store lands
-   * - ``pipe_park_wake_same_cycle``
-     - On a barrier with two arrivals pending, an own-rank arrive, a wait
-       on the phase 1 or 2 cycles later and a remote arrive 3 cycles
-       before to 10 cycles after the own one. The wait completes once
-       with ``StOk`` within 400 cycles, the phase flips, and the sweep
-       reaches both a parked and an unparked wait
-   * - ``pipe_scrub_then_store_offsets``
-     - A remote load of a pair corrects one word, and a store of 2 to the
-       word follows 1 to 8 cycles later from the ordered queue, the own
-       rank and the local port. A racing load returns the word before or
-       after the store, with a correction report only before it. The
-       word ends 2, and a later read finds no error
-
-Measured results
-================
-
-These figures were measured with ``make test-target`` at seed 1. The
-remote share was measured at the ports, as eight bank cycles per credited
-remote flit, with local warps reading every bank in every cycle they are
-offered.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Measurement
-     - Required
-     - 32 banks
-     - 16 banks
-   * - Remote share 2/16, lowest window
-     - 12.5 %
-     - 12.7 %
-     - 16.6 %
-   * - Remote share 4/16, lowest window
-     - 25.0 %
-     - 25.0 %
-     - 25.3 %
-   * - Remote share 8/16, lowest window
-     - 50.0 %, or every remote word offered
-     - 25.0 % (one flit per cycle)
-     - 50.0 %
-   * - 32 dependent integer adds on one word, first request to last response
-     - one add per cycle
-     - 54 cycles
-     - 54 cycles
-   * - 16 dependent FP32 adds on one word, first request to last response
-     - at most two cycles of wait per add
-     - 58 cycles
-     - 58 cycles
-   * - Wait of an integer operation right behind a floating-point one on
-       its word
-     - at most two cycles
-     - 2 cycles
-     - 2 cycles
-   * - Local read warp, one lane per bank, request to response
-     - one wave
-     - 8 cycles
-     - 9 cycles (two waves)
-   * - Local read warp, 32 lanes on one bank, request to response
-     - 32 waves
-     - 39 cycles
-     - 39 cycles
-   * - 16 back-to-back local warps of one wave each, first to last
-       retirement, reads and writes
-     - one warp per cycle
-     - 16 cycles
-     - 16 cycles
-   * - 64 bulk flits counted into a barrier on the banks of each
-       packet's first flit, first flit to acknowledgment, against the
-       same flits uncounted (70 cycles)
-     - 90 %
-     - 75 cycles (93.3 %)
-     - 75 cycles (93.3 %)
-
-The bank stage adds one cycle to every access, the decode register one
-more to a local warp and the registered local response crossbar one more
-to a local read.
+================================= ==================================================================
+Test                              What it checks
+================================= ==================================================================
+``sweep_first_cycle``             Sweep length, no port ready and no credit returned during the
+                                  sweep, a local access accepted in the first cycle after it
+``loads_stores``                  Loads and stores on the ordered queue, own-rank flits and the
+                                  local port
+``waves``                         Conflict-free, same-bank and broadcast warps and their wave counts
+``partial_writes``                Sub-word stores from every queue, merged in the atomic pipeline
+``local_queue_order``             Program order between local-port warps and own-rank flits on one
+                                  word
+``atomics``                       Every function, 32 and 64 bits, compare-and-swap in both halves,
+                                  floating-point functions
+``forwarding``                    Dependent chains on one word mixing integer and floating-point
+                                  functions, and their throughput
+``same_word_across_queues``       Adds from the ordered and local queues on one word return every
+                                  value of one serial order
+``ecc_scrub_poison``              Injection, correction, one report per error, scrub, poison through
+                                  forwarded atomics, repair by a full-word store
+``scrub_vs_store``                A store right after a correcting load survives the scrub
+``pair_atomicity``                A remote 64-bit store whose high bank is busy against an own-rank
+                                  64-bit add on the pair
+``bulk_ack_order``                At every acknowledgment, every word of the copy is already in its
+                                  bank, and a copy's first error reaches its acknowledgment
+``refusals``                      Exited target, foreign cluster, out-of-range sectors and lanes,
+                                  unsupported operations
+``remote_share``                  Remote bank cycles per 1,000-cycle window under saturating local
+                                  reads
+``random_backpressure``           Random traffic on every queue with backpressure on both responses
+``pipe_fp_then_int``              A floating-point operation, then an integer one on the same word
+                                  the next cycle. The integer operation returns the rounded result
+                                  and waits at most two cycles
+``pipe_held_operand``             Integer add on the low word, FP add on the high word and a 64-bit
+                                  add on the pair, back to back. The 64-bit add returns both updated
+                                  words
+``pipe_poison_forward``           Two integer adds in consecutive cycles on a word with a double-bit
+                                  error. Both return poison and the word stays uncorrectable
+``pipe_poison_per_word``          A 64-bit add on a pair with a poisoned low word, then a 32-bit add
+                                  on the high word the next cycle. The first returns poison and
+                                  writes nothing, the second completes
+``pipe_same_address_hold``        A local load of a word the cycle after an add on it, from the own
+                                  rank in program order and from a remote source at growing
+                                  distances. A load granted after the add returns the added value
+``pipe_pair_grant``               A remote 64-bit load whose low bank is contended against an
+                                  own-rank 64-bit store on the pair. The load returns all old or all
+                                  new data, and the pair is seen held back while one bank is free
+``pipe_scrub_after_load``         A local load corrects a word and an add reaches the word before
+                                  its scrub. The word ends with the add's result, and a later read
+                                  finds no error
+``pipe_write_back_bank``          An add from the ordered or own-rank queue followed by ordered
+                                  stores that write every bank of its sector in other rows, one flit
+                                  per cycle. The add's word takes exactly one bank write, and every
+                                  word reads back its last value
+``msg_bulk_ack_order``            The first flit of a two-flit copy is granted in part under bank
+                                  conflicts. The acknowledgment leaves only when both flits are in
+                                  the banks
+``error_count``                   Three faulty words in one read give one report whose ``extra``
+                                  field counts the other two
+``local_write_merge``             Remote loads race one local write whose lanes meet on one word,
+                                  first two full lanes, then all 32 lanes with random byte enables
+                                  and a partial union in every other round. Every load returns the
+                                  word before or after the whole write, the word takes exactly one
+                                  bank write and at most one merge. Over an uncorrectable word, a
+                                  full union repairs it and a partial union poisons every enabling
+                                  lane
+``txbar_basic``                   Own expect, waits that park, finish at once or fail with
+                                  ``StRange`` and ``StAlign``, remote and own stores with
+                                  ``txbar_en``, an arrive that flips, then a two-packet bulk copy
+                                  that counts into the next phase with at most one update per packet
+``txbar_combine``                 Four ordered store flits in one 128-byte block make one update,
+                                  and eight own-rank flits in two blocks make two to four. The
+                                  expect that follows completes the phase
+``txbar_wake_many``               Five warps on one barrier complete in one beat under backpressure
+                                  while a waiter on another barrier stays parked, then a second
+                                  phase with waits and arrives in the local queue
+``txbar_poison``                  An arrive on a barrier with a double-bit error writes nothing, is
+                                  reported, and wakes both parked warps with ``StPoison``. A later
+                                  wait completes with ``StPoison``. Without ``ECC`` the barrier
+                                  completes normally
+``txbar_bulk_rate``               Sixteen packets with and without a barrier on the banks of each
+                                  packet's first flit. At 32 banks the counted copy runs at 90% or
+                                  more of the uncounted one, with at least one update per packet and
+                                  at most one per flit, and at its acknowledgment every data word
+                                  and the barrier are in the banks. Then the same copy beside
+                                  ordered stores counted into the barrier and ordered atomics, with
+                                  every counted word in the banks when the wait wakes, and a copy
+                                  onto a poisoned barrier
+``local_write_done``              One completion pulse per local write under response backpressure,
+                                  with merged lanes and lanes out of range
+``reset_mid_traffic``             Reset during traffic, then zero memory and the first access after
+                                  the sweep
+``pipe_cas_local_store``          A remote CAS and a local-port store to one word, presented at
+                                  their ports in the same cycle and up to 2 cycles apart either way,
+                                  with a compare that matches the old value, the stored value or
+                                  neither, and a full or partial store. The CAS's old value and the
+                                  word that remains must both come from one serial order of the two
+``pipe_correct_then_store``       A load corrects a single-bit error in a word and a store to the
+                                  word follows at once or up to 2 cycles later, on the ordered
+                                  queue, as own-rank flits, on the local port and across the local
+                                  queue. Reads on every path return the stored data, and no error is
+                                  reported for the word after the load's own report
+``pipe_atomic_then_writes``       An atomic (integer and floating-point, 32 and 64 bits, remote and
+                                  own-rank) followed by plain writes to other rows of its bank in
+                                  every cycle for at least ten cycles, and in a second variant a
+                                  write to the atomic's word 1 to 8 cycles after it. Every write
+                                  lands, and the atomic's word ends with its result or the later
+                                  write
+``pipe_pools_full``               Ordered, own-rank, copy-acknowledgment and local response pools
+                                  filled to two below, one below and exactly their size with no
+                                  response credit returned and ``lmem_rsp_ready_i`` low, then one
+                                  more request on every queue in the same cycle and more behind it.
+                                  Once backpressure lifts, at once or at random, every flit, warp
+                                  and copy gets exactly one response with the model's data. Then
+                                  each pool is filled in turn to its size while the others are two
+                                  below, and each in turn to one below while the others are full,
+                                  behind a merge queue already full of responses. Three stores are
+                                  offered on every head in the same cycle. After 100 cycles the
+                                  banks must hold exactly the stores whose heads had a free slot in
+                                  their own pool, the local queue stopping at its first entry that
+                                  has none, and the ordered and bulk credits must match. Every
+                                  request then gets exactly one response
+``pipe_warp_partial``             Local warps with one lane per bank in shuffled lane order, reads
+                                  and writes, while ordered and bulk flits take the low half of the
+                                  banks at a remote share of 16/16. The warps must take longer than
+                                  alone, and every lane returns its own word's data in lane order
+``pipe_int_then_fp``              A remote exchange of 2.0 and an own-rank FP add of 1.0 on a word
+                                  holding 1.0, the second offered 6 cycles before to 6 cycles after
+                                  the first, with the queues both ways round. Both returned values
+                                  and the word match one serial order, and each order is seen
+``pipe_fp_then_int_offsets``      An FP add whose sum rounds up and an integer add of 1 on its word
+                                  from the other queue, swept in the same way. When the FP add goes
+                                  first, the integer add returns the rounded sum and the word ends
+                                  one above it
+``pipe_cas_after_cas``            A remote CAS of 0 to 3, then a remote CAS of 0 to 5 on the word 1
+                                  to 8 cycles later, with stores of 2 to the following rows of its
+                                  bank offered one per cycle around them, from the local port and
+                                  from the own rank. The second CAS returns 3, the word ends 3 and
+                                  every store lands
+``pipe_park_wake_same_cycle``     On a barrier with two arrivals pending, an own-rank arrive, a wait
+                                  on the phase 1 or 2 cycles later and a remote arrive 3 cycles
+                                  before to 10 cycles after the own one. The wait completes once
+                                  with ``StOk`` within 400 cycles, the phase flips, and the sweep
+                                  reaches both a parked and an unparked wait
+``pipe_scrub_then_store_offsets`` A remote load of a pair corrects one word, and a store of 2 to the
+                                  word follows 1 to 8 cycles later from the ordered queue, the own
+                                  rank and the local port. A racing load returns the word before or
+                                  after the store, with a correction report only before it. The word
+                                  ends 2, and a later read finds no error
+================================= ==================================================================
 
 Synthesis
 =========
 
-``make synth-target`` synthesizes the target of the default build on
-ASAP7 with the flow settings of Synthesis, layout and netlist tests.
-Every submodule carries the ``keep_hierarchy`` attribute, on its module or on its
+``make synth`` synthesizes the target of the default build as its parts,
+each alone as ``make synth-UNIT`` does, where ``UNIT`` is the part's name
+in ``syn/config.mk``, and times each with the port budgets of
+``syn/imd.sdc``, the grant loop split below included. Every submodule
+carries the ``keep_hierarchy`` attribute, on its module or on its
 instance in ``imd_target``, so that ABC maps each one on its own. Mapped
-as one flat module, the target never finished in ABC. The warp head is
-split further, because it holds most of the target's logic: the load
-decode with its decode register, the head register, and four bank offer
-parts of a quarter of the banks each, in which the lane pick of each bank
-is one module per bank.
+as one flat module, the target does not finish in ABC, and
+``make synth-target`` takes more than an hour. The warp head is split
+further, because it holds most of the target's logic: the load decode
+with its decode register, the head register, and four bank offer parts
+of a quarter of the banks each, in which the lane pick of each bank is
+one module per bank.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
+Note that ABC sees the ports of a kept module as free inputs and
+outputs, so a path that crosses modules (a head's bank request through
+the arbiter to a bank port, for example) is optimized in pieces.
 
-   * - Kept module
-     - Instances at 32 banks
-   * - ``imd_target_ingress``, ``imd_target_arb``, ``imd_target_core``,
-       ``imd_target_banks``, ``imd_target_lrsp``, ``imd_target_lrsp_slots``,
-       ``imd_target_merge``, ``imd_atomic``, ``imd_txbar``,
-       ``imd_target_bulk``, ``imd_target_warp``, ``imd_target_warp_load``,
-       ``imd_target_warp_head``
-     - One each
-   * - ``imd_target_warp_picks``
-     - Four (eight banks each)
-   * - ``imd_target_lrsp_lanes``
-     - Four (eight lanes each)
-   * - ``imd_target_rsp``
-     - Two (ordered queue and own-rank flits)
-   * - ``imd_target_flit``
-     - Three (ordered, bulk and own-rank heads)
-   * - ``imd_target_warp_bank``
-     - One per bank
+Every part drives its outputs from its own flops and has no path from an
+input to an output, except the arbiter. Each part needs 190 ps of slack
+before placement. The table gives the default build (16 SMs, 32 banks)
+at the slow corner. The rows of the warp parts are from
+``make synth-UNIT``, and the other rows from ``make synth``.
 
-Note that ABC sees the ports of a kept module as free inputs and outputs,
-so a path that crosses modules (a head's bank request through the arbiter
-to a bank port, for example) is optimized in pieces. OpenSTA times the
-whole netlist, so its report covers those paths.
+======================= ====== ====== ====== =======================================================
+Part                    Per    Cells  Slack  Worst path
+                        target        (ps)
+======================= ====== ====== ====== =======================================================
+``target_banks``        1      17,878 +157.0 a bank macro's read data to ``rdata_o``
+``target_core``         1      12,052 -34.1  ``plain_grant_i`` to a bank port register, under the
+                                             split
+``target_ingress``      1      44,010 +203.2 the accept register to ``own_ready_o``
+``target_flit_ordered`` 1      8,335  -364.2 ``op_grant_i`` through the next operation to the
+                                             operation offer register, under the split
+``target_flit_bulk``    1      8,386  -505.3 ``op_grant_i`` to the operation offer register, under
+                                             the split
+``target_flit_own``     1      8,335  -364.2 ``op_grant_i`` through the next operation to the
+                                             operation offer register, under the split
+``target_rsp_ordered``  1      24,105 +199.0 the slot ring's drain flag to ``rsp_valid_o``
+``target_rsp_own``      1      25,849 +202.4 the slot ring's count to ``empty_o``
+``target_bulk``         1      3,016  +237.2 the count of reserved acknowledgments to ``empty_o``
+``target_merge``        1      10,899 +277.0 the destination register to ``rsp_dest_o``
+``target_lrsp_slots``   1      14,977 +201.4 the slot ring's report flag to ``write_done_o``
+``target_lrsp_lanes``   4      21,955 +277.0 the data output register to ``data_o``
+``atomic``              1      12,661 +214.0 the correct stage's valid to ``correct_stage_o``
+``txbar``               1      9,537  +7.3   the head's phase register to ``op_o``, an offer due by
+                                             7%
+``target_warp_load``    1      54,534 +251.1 a decode register flop to ``entry_pending_o``
+``target_warp_head``    1      27,450 -265.4 ``plain_grant_i`` to the merge's operation offer
+                                             register, under the split
+``target_warp_picks``   4      44,875 -127.7 ``plain_grant_i`` to an offer lane register, under the
+                                             split
+``target_arb``          1      9,704  +80.5  ``plain_banks_i`` of the local queue through its grant,
+                                             ahead of a remote operation, and the operation's bank
+                                             test to ``plain_grant_o``, under the split
+======================= ====== ====== ====== =======================================================
 
-The whole target of this design has not been synthesized
-(``make synth-target`` takes more than an hour). ``make synth`` synthesizes
-its parts alone at the default build, as ``make synth-UNIT`` does, where
-``UNIT`` is the part's name in ``syn/config.mk``, and times each with the
-port budgets of ``syn/imd.sdc``, the grant loop split below included. The
-table is from one run of ``make synth``, but for the warp parts,
-which were synthesized after their last change with
-``make synth-UNIT`` into the same work folder. Every part drives its outputs
-from its own flops and has no path from an input to an output, except the
-arbiter. Each part needs 190 ps of slack before
-placement.
+The whole warp head (``make synth-target_warp``) maps to 263,769 cells.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 12 14 46
+The read data of a bank leaves ``imd_target_banks`` straight from its
+macro, because the atomic pipeline's correct stage takes the raw codes in
+the cycle after the read. The macro's clock-to-output time is 218 ps, so
+this port cannot reach 190 ps of slack without a register there, which
+would add a cycle to every atomic. Every other output of the banks leaves
+from a register: the decoded words and their poison one cycle after the
+macro's output, and the error events and counts one cycle later.
 
-   * - Part (``make synth-UNIT``)
-     - Cells
-     - Worst slack (ps)
-     - Worst path
-   * - ``target_banks``
-     - 17,878
-     - +157.0
-     - a bank macro's read data to ``rdata_o``
-   * - ``target_core``
-     - 12,052
-     - -34.1
-     - ``plain_grant_i`` to a bank port register
-   * - ``target_ingress``
-     - 44,010
-     - +203.2
-     - the accept register to ``own_ready_o``
-   * - ``target_flit_ordered``
-     - 8,335
-     - -364.2
-     - ``op_grant_i`` through the next operation to the operation offer register
-   * - ``target_flit_bulk``
-     - 8,386
-     - -505.3
-     - ``op_grant_i`` to the operation offer register
-   * - ``target_flit_own``
-     - 8,335
-     - -364.2
-     - ``op_grant_i`` through the next operation to the operation offer register
-   * - ``target_rsp_ordered``
-     - 24,105
-     - +199.0
-     - the slot ring's drain flag to ``rsp_valid_o``
-   * - ``target_rsp_own``
-     - 25,849
-     - +202.4
-     - the slot ring's count to ``empty_o``
-   * - ``target_bulk``
-     - 3,016
-     - +237.2
-     - the count of reserved acknowledgments to ``empty_o``
-   * - ``target_merge``
-     - 10,899
-     - +277.0
-     - the destination register to ``rsp_dest_o``
-   * - ``target_lrsp_slots``
-     - 14,977
-     - +201.4
-     - the slot ring's report flag to ``write_done_o``
-   * - ``target_lrsp_lanes``
-     - 21,955
-     - +277.0
-     - the data output register to ``data_o``
-   * - ``atomic``
-     - 12,661
-     - +214.0
-     - the correct stage's valid to ``correct_stage_o``
-   * - ``txbar``
-     - 9,537
-     - +7.3
-     - the head's phase register to ``op_o``, an offer due by 7 %
-   * - ``target_warp``
-     - 263,769
-     - +158.4
-     - ``op_hold_i`` through the hold compare and a bank pick of a bank
-       offer part to an offer register
-   * - ``target_warp_load``
-     - 54,534
-     - +251.1
-     - a decode register flop to ``entry_pending_o``
-   * - ``target_warp_head``
-     - 27,450
-     - +247.7
-     - a pending lane flop to ``pending_o``
-   * - ``target_warp_picks``
-     - 44,875
-     - +121.7
-     - another part's ``offer_lane_i`` through the choice between the
-       head and the decode register and a bank pick to an offer register
-   * - ``target_arb``
-     - 9,704
-     - +80.5
-     - ``plain_banks_i`` through the pair grants to ``plain_grant_o``,
-       under the grant loop budget below
+Every output of the three warp parts comes from a flop, and none has a
+path from an input. The load decode compares each pair of lanes once
+(496 word compares). The leader of each word, the lowest eligible lane of
+each bank and the lowest partial-word leader are one-hot picks with a
+prefix OR of logarithmic depth, and every selection by a one-hot pick is
+an AND-OR. The byte merge of a write is still a one-hot selection of up
+to 32 lanes for every byte of every leader, and it is most of the load
+decode.
 
 Grant loop budget
 -----------------
@@ -1278,8 +999,8 @@ The offer, grant and bank stages form one loop through three parts. The
 offer registers of the heads feed the arbiter, and its grants load the
 bank port registers in ``imd_target_core`` and clear the granted words
 in the heads in the same cycle. The loop therefore crosses two part
-boundaries in one period and cannot keep 20 % of the period for outputs
-and 70 % for inputs at both. ``syn/imd.sdc`` names its ports and gives
+boundaries in one period and cannot keep 20% of the period for outputs
+and 70% for inputs at both. ``syn/imd.sdc`` names its ports and gives
 them the split below, with a tenth of the period for the wires at each
 crossing. Every other port keeps the general rule.
 
@@ -1294,316 +1015,49 @@ crossing. Every other port keeps the general rule.
        ``row_o`` or ``rows_o``, ``write_code_o``, ``op_valid_o``,
        ``op_o``, ``scrub_valid_o``, ``scrub_op_o``
      - flit and warp heads, barrier engine, core
-     - due by 7 % (131.25 ps)
+     - due by 7% (131.25 ps)
    * - Offers taken: ``op_valid_i``, ``op_i``, ``plain_banks_i``,
        ``pair_banks_i``, and the core's ``plain_write_i``,
        ``plain_rows_i`` and ``plain_code_i``
      - arbiter, core
-     - usable from 17 % (318.75 ps)
+     - usable from 17% (318.75 ps)
    * - Grants: ``op_grant_o``, ``plain_grant_o``, ``op_read_banks_o``
      - arbiter
-     - due by 63 % (1,181.25 ps)
+     - due by 63% (1,181.25 ps)
    * - Grants taken: ``plain_grant_i``, ``op_grant_i``,
        ``op_read_banks_i``, ``scrub_grant_i``
      - flit and warp heads, barrier engine, core
-     - usable from 73 % (1,368.75 ps)
+     - usable from 73% (1,368.75 ps)
    * - Entering operation: ``enter_o``, ``enter_op_o``
      - arbiter
-     - due by 70 % (1,312.5 ps)
+     - due by 70% (1,312.5 ps)
    * - Entering operation taken: the core's ``op_grant_i`` and ``op_i``
      - core
-     - usable from 80 % (1,500 ps)
+     - usable from 80% (1,500 ps)
 
 The entering operation only loads the core's register of the operation
 reading its banks and selects the row of its bank ports, so it is due
-later than the grants. The round stage's write flag (``wb_next_i``) keeps
-the general rule, because the arbiter decodes the write-back banks from
-its own stage copies. The flit head's operation offer, which comes from
-flops, arrives at 122 ps (``make synth-target_flit_ordered``), so offers
-are due by 7 %. The grant split follows the measured logic. The arbiter
-takes 782 ps from its offers to its grants (``make synth-target_arb``),
-the core 477 ps from its grants to its bank port registers
-(``make synth-target_core``), and the ordered flit head 870 ps from its
-grants to its registers, setup included. The split gives the
-core its logic and the arbiter the rest of the loop. A split that keeps
-the 190 ps margin in the arbiter leaves the core 80 ps short, and the
-heads miss by more, as the table below shows.
+later than the grants. The round stage's write flag (``wb_next_i``)
+keeps the general rule, because the arbiter decodes the write-back banks
+from its own stage copies.
 
-.. list-table:: Slack under the split, before placement
-   :header-rows: 1
-   :widths: 30 45 25
+The split follows the measured logic. The flit head's operation offer,
+which comes from flops, arrives at 122 ps
+(``make synth-target_flit_ordered``), so offers are due by 7%. The
+arbiter takes 782 ps from its offers to its grants
+(``make synth-target_arb``), the core 477 ps from its grants to its bank
+port registers (``make synth-target_core``), and the ordered flit head
+870 ps from its grants to its registers, setup included
+(``make synth-target_flit_ordered``). The split gives the core its logic
+and the arbiter the rest of the loop. With the offer, the wires at both
+crossings, the arbiter and a flit head, the loop needs about 2.2 ns, so
+no split of 1.875 ns gives every part its logic, and the heads miss it as
+the table above shows. Shortening the loop needs the heads to decide
+their next offer without this cycle's grant, for example from a second
+registered offer per head.
 
-   * - Part
-     - Worst path
-     - Slack (ps)
-   * - ``target_arb``
-     - ``plain_banks_i`` of the local queue through its grant, ahead of a
-       remote operation, and the operation's bank test to
-       ``plain_grant_o``
-     - +80.5
-   * - ``target_core``
-     - ``plain_grant_i`` to a bank port register
-     - -34.1
-   * - ``target_flit_ordered``, ``target_flit_own``
-     - ``op_grant_i`` through the next operation to an offer register
-     - -364.2
-   * - ``target_flit_bulk``
-     - ``op_grant_i`` to the operation offer register
-     - -505.3
-   * - ``target_warp_head``
-     - ``plain_grant_i`` to the merge's operation offer register
-     - -265.4
-   * - ``target_warp_picks``
-     - ``plain_grant_i`` to an offer lane register
-     - -127.7
-   * - ``txbar``
-     - the head's phase register to ``op_o``, due by 7 %
-     - +7.3
-
-The rows are from ``make synth`` at the default build with this split,
-and the warp parts' rows from ``make synth-UNIT`` after their last
-change. The loop needs about 2.2 ns: 131 ps for the offer, a
-tenth of the period of wires at each crossing, 782 ps in the arbiter and
-up to 896 ps in a flit head, setup included. No split of 1.875 ns gives
-every part its logic, and this is the second attempt at the structure, so
-the misses are listed. Shortening it needs the heads to decide their next
-offer without this cycle's grant, for example from a second registered
-offer per head. Before its grants were computed per bank pair, the
-arbiter had -1,705.4 ps with the general rule on every port
-(``make synth-target_arb``).
-
-Before the load decode was registered, ``make synth-target_warp`` gave
--983.6 ps and 131,374 cells, with the worst path from ``req_i`` through
-the load decode to ``load_wait_o``, a path from an input to an output.
-Every output of the three warp parts now comes from a flop, and none has
-a path from an input. The grants reach registers only: in the head part
-the latest path from ``plain_grant_i`` ends 763 ps after the
-grant at the offer register of the merge, through the retirement and the
-load of the next warp, and in a bank offer part 599 ps after it
-at an offer register. The warp head has grown by the decode register of
-two warps, the head module's copy of the head warp, and the hold compare
-of all 32 lanes, which every bank offer part repeats for the head and for
-the oldest decoded warp.
-
-The read data of a bank leaves ``imd_target_banks`` straight from its
-macro, because the atomic pipeline's correct stage takes the raw codes in
-the cycle after the read. The macro's clock-to-output time is 218 ps, so
-this port ends 157 ps inside the output budget and cannot reach 190 ps
-without a register there, which would add a cycle to every atomic. Every
-other output of the banks leaves from a register: the decoded words and
-their poison one cycle after the macro's output, and the error events and
-counts one cycle later.
-
-The grant loop runs from the offer registers through the arbiter into the
-registers of the heads and the core in one cycle, so it is timed as one
-path rather than against the boundary budgets of each part. Within the
-parts, the grant inputs reach the
-core's registers with +772.1 ps (``make synth-target_core``) and the
-ordered flit head's registers with +416.7 ps
-(``make synth-target_flit_ordered``).
-
-
-The load decode compares each pair of lanes once (496 word compares). The
-leader of each word, the lowest eligible lane of each bank and the lowest
-partial-word leader are one-hot picks with a prefix OR of logarithmic
-depth, and every selection by a one-hot pick is an AND-OR. The byte merge
-of a write is still a one-hot selection of up to 32 lanes for every byte
-of every leader, and it is most of the load decode.
-
-Layout
-======
-
-``make pnr`` lays out the target of the 4-SM, 64 KiB build as its parts.
-The whole target is several times the 60,000 cells that a 24 GB build
-machine can lay out, so each kept submodule is synthesized and laid out
-as a unit of its own from the same ``syn/config.mk`` and ``syn/imd.sdc``.
-Each part is timed with 375 ps outside every port, so a path between two
-parts is covered only by these boundary budgets. The flit heads and the
-response slots are laid out once for each queue, because the queue
-(``Source``) changes their logic. Where the flow cannot set a parameter
-of a part, a wrapper under ``syn/`` instantiates it exactly as
-``imd_target`` does.
-
-.. list-table:: Parts of the target at 4 SMs
-   :header-rows: 1
-   :widths: 22 30 12 10 8 18
-
-   * - Unit
-     - Top
-     - Cells
-     - Flops
-     - Macros
-     - Slack before placement (ps)
-   * - ``target_banks``
-     - ``imd_target_banks``
-     - 13,476
-     - 523
-     - 32
-     - -2.3
-   * - ``target_ingress``
-     - ``imd_target_ingress_unit`` (sets ``local_entry_t``)
-     - 48,926
-     - 9,264
-     - 0
-     - +908.9
-   * - ``target_flit_ordered``
-     - ``imd_target_flit``
-     - 5,567
-     - 382
-     - 0
-     - +593.2
-   * - ``target_flit_bulk``
-     - ``imd_target_flit_bulk``
-     - 5,858
-     - 443
-     - 0
-     - +612.0
-   * - ``target_flit_own``
-     - ``imd_target_flit_own``
-     - 5,567
-     - 382
-     - 0
-     - +593.2
-   * - ``target_rsp_ordered``
-     - ``imd_target_rsp``
-     - 15,639
-     - 2,281
-     - 0
-     - +239.1
-   * - ``target_rsp_own``
-     - ``imd_target_rsp_own``
-     - 14,653
-     - 2,281
-     - 0
-     - +239.1
-   * - ``target_bulk``
-     - ``imd_target_bulk``
-     - 2,699
-     - 435
-     - 0
-     - +231.2
-   * - ``target_arb``
-     - ``imd_target_arb``
-     - 4,253
-     - 19
-     - 0
-     - -1,219.8
-   * - ``target_merge``
-     - ``imd_target_merge``
-     - 9,226
-     - 1,454
-     - 0
-     - +204.2
-   * - ``atomic``
-     - ``imd_atomic``
-     - 12,499
-     - 854
-     - 0
-     - 0.0
-   * - ``txbar``
-     - ``imd_txbar``
-     - 9,097
-     - 1,396
-     - 0
-     - +746.6
-   * - ``target_warp_load``
-     - ``imd_target_warp_load``
-     - 55,954
-     - 4,444
-     - 0
-     - not run
-   * - ``target_warp_head``
-     - ``imd_target_warp_head``
-     - 27,450
-     - 2,466
-     - 0
-     - not run
-   * - ``target_warp_picks``
-     - ``imd_target_warp_picks``
-     - 44,875
-     - 668
-     - 0
-     - not run
-   * - ``target_lrsp_slots``
-     - ``imd_target_lrsp_slots``
-     - 13,803
-     - 2,833
-     - 0
-     - +197.1
-   * - ``target_lrsp_lanes``
-     - ``imd_target_lrsp_lanes``
-     - 18,422
-     - 1,646
-     - 0
-     - +277.0
-
-Cells and flops are from ``make pnr-synth-UNIT`` and the slack from
-``make pnr-timing-UNIT``, which runs the timing step of ``make synth`` on
-the same 4-SM netlist. Every part has exactly the flops of its instance
-in the whole target at 4 SMs (``make pnr-synth-target``, 320,443 cells),
-and its cells differ from that instance's by at most 10 %, because ABC
-maps the part again. The arbiter misses the period on its own, from the
-atomic pipeline's stage inputs through the choice of the operation to
-its deficit counters. That row is of the arbiter before its grants were
-computed per bank pair, which has not been laid out.
-
-The rows of the response parts (``target_rsp_ordered``,
-``target_rsp_own``, ``target_bulk``, ``target_merge``,
-``target_lrsp_slots`` and ``target_lrsp_lanes``) come from the response
-modules before the bank decode was registered and the flit heads took
-over their pools' counts, and ``make pnr-synth-target`` has not been run
-on them, so their flops have not been compared with the whole target.
-The rows of ``target_banks``, ``target_ingress``, ``target_core``,
-``txbar`` and the flit heads are of the RTL before those parts took
-registered outputs, the three warp parts are not in the table, and the merge's row is of the RTL before it took
-over the response credit count. ``make pnr-synth-UNIT`` has not been run
-on the present RTL, and the default build's figures are in the table of
-the previous section. ``imd_target_lrsp`` as one unit
-(``make synth-target_lrsp``) had +186.3 ps, from the slot ring's drain
-flag, which there also drives the four lane groups, to ``rsp_valid_o``.
-
-The warp head is laid out as three parts, ``target_warp_load``,
-``target_warp_head`` and ``target_warp_picks``, each under 60,000 cells
-at 4 SMs. Before the load decode was registered the warp head was one
-part of 101,746 cells (``make pnr-synth-target_warp``), too large to lay
-out. The four bank offer parts share one layout, because a part differs
-from the others only in the bank numbers it compares. The warp parts have
-not been laid out, and ``make pnr-timing`` has not been run on them. The
-local responses are laid out as two parts, ``target_lrsp_slots`` and
-``target_lrsp_lanes``. The four lane groups share one layout, because the
-group changes no logic, and together they hold the crossbar that gives
-each of the 32 lanes a word from any of the 32 banks. Synthesized as one
-unit (``make pnr-synth-target_lrsp``), the local responses map to 87,522
-cells, 13,834 in ``imd_target_lrsp_slots`` and 18,422 in each lane group.
-The logic in ``imd_target`` itself (bank port multiplexers, scrub
-queue and error report, 10,788 cells in ``make pnr-synth-target``)
-belongs to no part and is not laid out.
-
-The banks are floorplanned on a 490 by 388 um die, and
-``syn/imd_target_banks_macros.tcl`` places the macros in two rows of
-eight pairs. The pins of a macro are on one long edge, so the two macros
-of a pair face each other across a 14 um channel that holds their
-drivers and hold buffers. Placed by the macro placer, the macros were
-packed with only their halos between them, and detailed placement could
-not find room for 184 of the hold buffers after clock-tree synthesis.
-
-With the scripted placement, ``make pnr-target_banks`` gets through
-clock-tree synthesis and global routing without overflow. After global
-routing the worst setup slack at the slow corner is -944 ps (total
--96,575 ps) and the worst hold slack +19.9 ps. The worst paths end at
-the macros' write data. They run from the write strobes through the
-choice of the lowest written bank for an error injection and its bit
-flip, a chain across all 32 banks that spans the die. Detailed routing
-had reached 11 GB at a tenth of its first pass and was stopped, so the
-banks have no routed result and no row in the layout table.
-
-The arbiter was laid out next, because it has the least slack. After
-global routing it is 1,287 ps short at the slow corner (total
--91,582 ps, hold +31.2 ps, ``make pnr-target_arb``), with its deficit
-counters at the end of the worst paths as before placement. Its detailed
-routing was stopped to leave memory to another layout on the same
-machine. The other parts have not been laid out yet, so no part of the
-target has a row in the layout table.
+Only the whole target times the loop in one piece. The target is laid
+out as its parts, as Synthesis, layout and netlist tests describes.
 
 Known limitations
 =================
@@ -1615,21 +1069,10 @@ Known limitations
   corrects and reports it again.
 * The local queue serves one entry at a time, so a warp whose lanes lost
   banks to remote traffic leaves the other banks idle in its next wave.
-* The arbiter reads offer registers of other parts and its grants load
-  registers of other parts in the same cycle, so as a part of its own it
-  has paths from its inputs to its outputs. The grant loop budget of the
-  SDC splits the period between the parts, and only the whole target
-  times the loop in one piece. Under that split the arbiter keeps 80 ps
-  of the 190 ps placement margin, and the flit heads miss it.
 * An operation is held behind a floating-point operation on the same
   bank pair and word position, whatever its row, and the write-back
   reserves its banks whether or not it writes. Both cost a bank or an
   operation slot only in the cycles around such an operation.
-* The bank offer parts of the warp head have +121.7 ps before placement
-  (``make synth-target_warp_picks``), short of 190 ps. The offer lanes of
-  the other parts arrive at 30% of the period and decide whether a part
-  picks from the head or from the decode register. Registering that
-  choice needs every part to know the next offers of the others.
 * An own-rank flit or a wait behind a local warp starts one cycle after
   the warp retires, because the local queue sees the warp head's busy
   flag from its register.

@@ -14,8 +14,9 @@ Run every row, or the rows named, against its test:
 The test column is a make call in a copy of the tree, or "eqy" for an equivalence proof of the
 mutated module against the original with the settings in dv/mutants/<id>.eqy. The tests of a
 TOP_ONLY or TOP_CASES list run one at a time in their order, and the first that fails kills
-the mutant, so each list starts with its cheapest killer. Under make -j the builds and tests
-take their slots from make's job server.
+the mutant, so each list starts with its cheapest killer. Rows whose make calls differ only in
+TOP_ONLY, TOP_CASES or TB_ARGS share one build with every mutant switched in at run time. Under
+make -j the builds and tests take their slots from make's job server.
 
 A row whose line has moved is found by its old text in the same file and its line number is
 updated in the table. Where the text repeats, the row's anchor (the nearest line above it that
@@ -31,7 +32,7 @@ import threading
 
 TABLE = "dv/mutants/mutants.tsv"
 FIELDS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver", "anchor"]
-WORK = os.path.abspath(os.path.join("build", "mutants"))
+WORK = os.path.join(os.path.abspath(os.environ.get("BUILD", "build")), "mutants")
 LINT_BUILD = "rtl/build_4sm_64k.f"
 
 # Fault operators, tried in a seeded order on each drawn line
@@ -277,6 +278,15 @@ def guarded(row):
             return (f"{condition.group(1)}({select} ? ({changed.group(2)}) : "
                     f"({condition.group(2)})){condition.group(3)}")
         return None
+    # Only input ports take an expression, and an assignment pattern needs a type to go into a
+    # conditional
+    port = re.compile(r"^\.(\w+_i)\s*\((.*)\)(,?)$")
+    port_old, port_new = port.match(old), port.match(new)
+    if port_old and port_new:
+        if port_old.group(1) != port_new.group(1) or "'{" in port_new.group(2) + port_old.group(2):
+            return None
+        return (f".{port_old.group(1)}({select} ? ({port_new.group(2)}) : "
+                f"({port_old.group(2)})){port_old.group(3)}")
     loop = re.compile(r"^for\s*\(([^;]*);([^;]*);([^;]*)\)(\s*begin)$")
     loop_old, loop_new = loop.match(old), loop.match(new)
     if loop_old and loop_new:
@@ -439,41 +449,51 @@ def equivalence(row, gold, gate, log, timeout):
                         dict(os.environ, TMPDIR="/tmp"), timeout)
 
 
+SELECTION = ("TOP_CASES=", "TOP_ONLY=", "TB_ARGS=")
+
+
 def test_plan(test, root):
-    """Split a row's make call into its build part, its cases file and its tests in order.
+    """Split a row's make call into its build part, its cases file, its tests in order and the
+    run arguments of a unit testbench.
 
     The tests are the labels of TOP_ONLY, else those of TOP_CASES, else None for a make call
-    that runs one testbench whole.
+    that runs one testbench whole. TB_ARGS picks tests of a unit testbench at run time, so it
+    is no part of the build either.
     """
     words = test.split()
-    base = [word for word in words if not word.startswith(("TOP_CASES=", "TOP_ONLY="))]
+    base = [word for word in words if not word.startswith(SELECTION)]
     cases = next((word.split("=", 1)[1] for word in words if word.startswith("TOP_CASES=")), None)
     only = next((word.split("=", 1)[1] for word in words if word.startswith("TOP_ONLY=")), None)
+    tb_args = next((word.split("=", 1)[1] for word in words if word.startswith("TB_ARGS=")), None)
     if only:
-        return base, cases, only.split(",")
+        return base, cases, only.split(","), tb_args
     if cases:
         with open(os.path.join(root, cases)) as handle:
             return base, cases, [line.split()[0] for line in handle
-                                 if line.strip() and not line.startswith("#")]
-    return base, None, None
+                                 if line.strip() and not line.startswith("#")], tb_args
+    return base, None, None, tb_args
 
 
-def test_call(base, cases, labels):
-    call = ["make", "--no-print-directory"] + base
+def test_call(base, cases, labels, tb_args, build):
+    # Name the copy's build folder on the command line, because a BUILD given to the calling
+    # make reaches this make through MAKEFLAGS and would outrank the environment
+    call = ["make", "--no-print-directory", f"BUILD={build}"] + base
     if cases:
         call.append(f"TOP_CASES={cases}")
     if labels:
         call.append(f"TOP_ONLY={','.join(labels)}")
+    if tb_args:
+        call.append(f"TB_ARGS={tb_args}")
     return call
 
 
 def run_row(row, work, env, timeout, log):
     """Run a row's tests in their order and stop at the first that kills the mutant."""
-    base, cases, labels = test_plan(row["test"], work)
+    base, cases, labels, tb_args = test_plan(row["test"], work)
     spent = 0.0
     problems = []
     for label in labels or [None]:
-        call = test_call(base, cases, [label] if label else None)
+        call = test_call(base, cases, [label] if label else None, tb_args, env["BUILD"])
         code, output, timed_out, cpu = run_in_group(call, work, env, timeout)
         spent += cpu
         with open(log, "a") as handle:
@@ -514,21 +534,22 @@ def run_shared(rows, tree, timeout, key, slots):
         replace_line(work, row, row["_number"], row["_guarded"])
     env = dict(os.environ, BUILD=os.path.join(work, "build"), ROOT=work, TB_ARGS="+stop_on_fail")
 
-    # Build once and check that the copy passes every test of its rows with no mutant selected
+    # Build once and check that the copy passes every test of its rows with no mutant selected,
+    # once for each set of run arguments
     with open(select_file, "w") as handle:
         handle.write("0\n")
     plans = {}
     for row in rows:
-        base, cases, labels = test_plan(row["test"], work)
-        known = plans.setdefault((tuple(base), cases), [])
+        base, cases, labels, tb_args = test_plan(row["test"], work)
+        known = plans.setdefault((tuple(base), cases, tb_args), [])
         if known is not None:
-            plans[(tuple(base), cases)] = None if labels is None else known + [
+            plans[(tuple(base), cases, tb_args)] = None if labels is None else known + [
                 label for label in labels if label not in known]
     print(f"mutants: building {key} with {len(rows)} mutants, none selected", flush=True)
     spent = 0.0
-    for (base, cases), labels in plans.items():
-        code, output, timed_out, cpu = run_in_group(test_call(list(base), cases, labels), work,
-                                                    env, timeout)
+    for (base, cases, tb_args), labels in plans.items():
+        code, output, timed_out, cpu = run_in_group(
+            test_call(list(base), cases, labels, tb_args, env["BUILD"]), work, env, timeout)
         spent += cpu
         open(os.path.join(work, "baseline.log"), "a").write(output)
         result, note = verdict(code, output, timed_out, timeout)
@@ -579,7 +600,7 @@ def run_alone(row, tree, timeout):
 
 def group_key(test):
     """Rows whose make calls differ only in the test selection share one build."""
-    words = [word for word in test.split() if not word.startswith(("TOP_CASES=", "TOP_ONLY="))]
+    words = [word for word in test.split() if not word.startswith(SELECTION)]
     return re.sub(r"[^\w]+", "_", "_".join(words)).strip("_")
 
 

@@ -75,7 +75,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuz
 | `make xstart`, `make xstart-top` | each unit's netlist, and the stitched block, started from X in Icarus |
 | `make gate-test` | the top-level testbench on the stitched netlist |
 
-Targets from `make model` on run outside CI. The tests are described in Verification (`doc/verification.rst`), and the flow in Synthesis, layout and netlist tests (`doc/flow.rst`).
+Targets from `make model` on run outside CI. The tests are described in the document Verification, and the flow in Synthesis, layout and netlist tests, both under `doc/`.
 
 ## Results
 
@@ -148,15 +148,15 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast
 
 Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing. No test fails today.
 
-- The target misses 533 MHz after two attempts at the offer, grant and bank stages. The grant loop (offer registers in the heads, grants in the arbiter, bank port registers in the core and the granted words cleared in the heads, in one cycle) needs about 2.2 ns with the wires at both crossings, and under its split in `syn/imd.sdc` the arbiter has +80.5 ps, the core −34.1 ps, the flit heads −364.2 to −505.3 ps and the warp head's parts −265.4 and −127.7 ps from their grants, and the transaction barriers +7.3 ps at their operation offer (`make synth`). The bank macros' read data has +157.0 ps, short of 190 ps by the macro's 218 ps clock-to-output time. The target document gives each part.
-- The request router has +112.7 ps (`make synth`), short of 190 ps after two attempts, on the path from a multicast stage's registers through the allocation and the fork into the stage's age register.
-- The control unit (+164.7 ps, the ECC injection outputs) is short of 190 ps, and the scope unit (+195.9 ps) and the ordered response slots (+199.0 ps) are within 10 ps of it (`make synth`).
-- One gate of glue is left between units: the request agent's own-rank hold closes the local port and the bulk engine's reads in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (the interface document lists the glue). On the stitched 4-SM netlist of the RTL before the target's arbiter, parts, warp and glue changes, with the glue buffered and nodes 1 to 3 emptied, the worst setup slack is −1,639.5 ps at WC, from the transaction barriers' `busy_o` through the target's arbiter into its warp head, and the worst hold slack is +3.6 ps at BC (`make timing-block`). Nodes 1 to 3 need more memory than a build machine can spare, the worst crossing between the other units is hidden behind that path, and the present RTL has not been stitched.
-- No 16-SM block is stitched, so no crossing of the default build is timed.
-- Only the units and parts in the layout table are laid out with the present RTL and SDC. The response router's detailed routing needs 15.8 GB (`make pnr-rsp_router`), so it must run alone on a 24 GB machine. The transaction barriers miss setup by 1.8 ps at WC on the operation offer that the grant loop split wants by 7% of the period (`make pnr-txbar`). The request router has the same floorplan as the response router and is not laid out. The target's bank macros part was stopped by the out-of-memory killer in detailed routing at 14.9 GB while other builds ran (`make pnr-target_banks`). The bank port part is routed without DRC violations at 7.4% utilization, which its registered ports need, and misses setup by 501.0 ps at WC on the grant loop, with 21.4 GB in detailed routing (`make pnr-target_core`).
-- The warp head doubled to 263,769 cells at 16 SMs (`make synth-target_warp`) when its load decode was registered in two entries and its bank offers were split into four parts, each with its own hold compare. The decode register adds one cycle to every local warp, so the local port merge holds nine requests and the bulk engine five packets.
-- The request agent is laid out as seven parts, but six of them have paths from an input to an output at their part ports, the agent's same-cycle handshakes between its parts, and miss the boundary budget by 456 to 753 ps before placement (`make synth-req_coalesce` and the other parts, the request agent document lists the ports). The smallest, `req_done`, is routed without DRC violations and fails setup by 659.9 ps at WC on that path (`make pnr-req_done`).
-- `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` last ran on an earlier RTL.
-- Dependent integer atomics on one word run at about one per 1.7 cycles (`make test-target`, `forwarding`), below the one per cycle the target document states.
-- The router (2 ports, depths 12 and 9) and scope unit (2 SMs, depth 10) proofs are bounded, because neither PDR nor deeper checks finished in minutes (`make formal`).
+- The target's bank grant loop needs about 2.2 ns, so under its split in `syn/imd.sdc` the bank ports, flit heads and warp head miss setup by up to 505.3 ps and the arbiter and transaction barriers keep less than 190 ps (`make synth`). In layout the bank port part misses setup by 501.0 ps and the transaction barriers by 1.8 ps at WC (`make pnr-target_core`, `make pnr-txbar`).
+- The bank macros' read data has +157.0 ps, short of 190 ps by the macro's 218 ps clock-to-output time (`make synth`).
+- The request router has +112.7 ps, short of 190 ps, from a multicast stage's registers through the allocation into its age register (`make synth`).
+- The control unit has +164.7 ps, short of 190 ps, at its ECC injection outputs (`make synth`).
+- Six of the request agent's seven parts have paths from an input to an output at their part ports and miss the boundary budget by 455.6 to 753.4 ps (`make synth-req_coalesce` and the other parts), and `req_done` fails setup by 659.9 ps at WC in layout (`make pnr-req_done`).
+- The request agent's own-rank hold closes the local port and the bulk engine's reads through one gate of glue in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (`make timing-block`).
+- The stitched 4-SM block was timed only on an earlier RTL with nodes 1 to 3 emptied, and missed setup by 1,639.5 ps at WC from the transaction barriers' `busy_o` into the target's warp head (`make timing-block`). No 16-SM block is stitched.
+- Units and parts missing from the layout table have no layout with the present RTL and SDC (`make pnr`). Among them, the target's bank macro part did not finish detailed routing within 14.9 GB (`make pnr-target_banks`).
+- `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` have run only on an earlier RTL.
+- Dependent integer atomics on one word run at about one per 1.7 cycles, below the one per cycle the target document states (`make test-target`, `forwarding`).
+- The router (2 ports, depths 12 and 9) and scope unit (2 SMs, depth 10) proofs are bounded, because neither an unbounded proof nor a deeper check finished in minutes (`make formal`).
 - The pipeline model leaves out warp waves, lane sharing, merges, bulk data words, the response slots and the remote deficit (`make model`).
