@@ -23,10 +23,11 @@ models with every rule in force. Such a run passes when it explores every
 state with no error and reaches every cover point. It then checks each model
 once more for every rule, with that rule turned off or its fault applied, and
 such a run passes only when the model reports the failure that the rule
-prevents. The target
-prints the states, time and result of each run, ends with a count of passed
-and failed runs, and exits non-zero on any failure or on a run that did not
-finish.
+prevents. The two models run side by side with two verifier threads each, and
+the checks of single rules then run with one thread each, up to
+``MODEL_JOBS`` at a time. The target prints the states, time and result of
+each run, ends with a count of passed and failed runs, and exits non-zero on
+any failure or on a run that did not finish.
 
 =====================  =======================================================
 Variable               Effect
@@ -34,6 +35,7 @@ Variable               Effect
 ``MODEL_BUILD``        Build folder for the generated verifiers and their logs
                        (default ``build/model``)
 ``MODEL_TIME_LIMIT``   Limit per run in seconds (default 300)
+``MODEL_JOBS``         Checks of single rules run at once, 1 to 4 (default 4)
 =====================  =======================================================
 
 The log of every run, with the error trace of a failing run, is left in the
@@ -116,29 +118,32 @@ three registered stages in front of the banks and a five-stage atomic
 pipeline. It holds one target with three words: an aligned
 8-byte pair in banks 0 and 1 (words 0 and 1) and a word in another row of
 bank 0 (word 2). Requests enter behind a remote (ordered) head and a local
-head, each with one entry behind it, so that a head that retires is followed
-in the next cycle. A counted bulk flit enters the bulk head, which hands its
-count to the bulk update register. A load that corrects a single-bit error
-fills the scrub queue through the read decode. Every stage works from the
+head. Each of these heads has two offer slots, and one more entry waits
+behind them. A counted bulk flit enters the bulk head, which hands its count
+to the bulk update register. A load that corrects a single-bit error fills
+the scrub queue through the read decode. The scrub queue and the update
+register are operation sources with one slot each. Every stage works from the
 registers of the cycle before.
 
 =========  ===============================================================
 Stage      Work
 =========  ===============================================================
-Offer      Each head registers what it asks for in the next cycle from its
-           own registers: its plain words after the same-address hold and
-           the pair rule, or its one operation with its words and its wait
-           mask. The operation sources are the remote head, the local head,
-           the scrub queue and the bulk update register.
-Grant      The arbiter reads only the offer registers, the round-and-encode
-           register P4 and its own register of the operation source it
-           granted in the cycle before. Grants load the bank port registers
-           and clear the granted words in their heads in the same cycle, and
-           a head granted in full takes its next entry.
+Offer      Each slot registers what it asks for in the next cycle from the
+           head's own registers and the grant register: its plain words
+           after the same-address hold and the pair rule, or its one
+           operation with its words and its wait mask. An entry that moves
+           into a free slot is offered from the next cycle.
+Grant      The arbiter reads only the offer registers, its own record of
+           last cycle's grants (the bank port registers and P1) and the
+           round-and-encode register P4. Grants load the bank port
+           registers in the same cycle. The heads see the grants one cycle
+           later, mark the granted words and free a slot in the cycle after
+           its entry's last grant.
 Bank       Each macro is driven by the write-back register P5 where P5
-           writes it, and otherwise by its bank port register. Read data
-           reaches the read decode and P2 one cycle later.
-P1         Bank read of the operation, from its bank port.
+           writes it, and otherwise by its bank port register, so a grant
+           drives its bank in the next cycle. Read data reaches the read
+           decode and P2 one cycle later.
+P1         The operation's bank port register, which performs its read.
 P2         Correction and the forwarding multiplexer.
 P3         Execute. An integer operation takes the result one ahead at its
            input.
@@ -185,8 +190,8 @@ Mix         Operations and fault
 Forwarding  Three operations from either head: 32-bit integer add and FP add
             on either word, CAS on the low word, 64-bit add. One uncorrectable
             error on the low word
-Hold        Four requests. Remote: CAS on word 0, store to word 2. Local: CAS,
-            load and store on word 0, store to word 2
+Hold        Four requests. Remote: CAS and store on word 0, store to word 2.
+            Local: CAS, load and store on word 0, store to word 2
 Scrub and   Four requests. Remote: store to word 0, 64-bit load and store.
 pair        Local: load and store on word 0, 64-bit load. One single-bit
             error on either word of the pair
@@ -199,26 +204,96 @@ The reference serializes each plain access in its bank cycle and each
 operation in execute, where its operand is final. It checks every load and
 every operand, with poison, against the serial order as it happens, so no
 plain access to an operation's word may take effect between the operation's
-read and its write-back. It also checks that each source's accesses take
-effect in its program order, that no cycle has the write-back register and a
-bank port on one macro, that a barrier update wakes exactly the waits that
-the serial order parks, and that memory and the parked waits match the
-reference whenever the target is idle. A liveness property checks that the
-target can always drain, so every request completes, and deadlock detection
-that some move is always possible. Eighteen cover points make sure that every
-forwarding distance, the rounded FP result at distance three, an FP operation
-two behind an integer one, an operation waiting for an FP result, poison
-forwarding, the hold by an offer register, a plain access meeting the
-write-back reservation, the pair, a scrub meeting a store, parking, waking by
-a flip, by a bulk update and by poison, and a bulk head waiting for its update
-register are reached.
+read and its write-back. The model also checks these properties.
+
+=========================================  ===================================
+Property                                   How it is checked
+=========================================  ===================================
+Each source's accesses take effect in      Tag of every bank access and
+program order                              operation read against the last
+                                           one of its source
+No word is granted twice                   When a head sees a grant, the slot
+                                           must still hold the granted tag and
+                                           the word must not be marked yet
+No macro is driven by the write-back and   Assertion in every bank cycle
+a bank port in one cycle
+A barrier update wakes exactly the waits   Assertion at every flip and poison
+that the serial order parks                wake
+Memory and parked waits match the          Invariant
+reference whenever the target is idle
+Every request is served                    A cycle that grants nothing while
+                                           an entry waits and nothing is in
+                                           flight (bank ports, P1 to P5, read
+                                           decode) may occur only once in a
+                                           row. It is an error the second time
+=========================================  ===================================
+
+The progress check replaces the liveness property of the earlier model. Its
+proof took more than twice as long as the search itself. With nothing in
+flight, every waiting entry is offered without a hold in the next cycle,
+except a scrub queued in the cycle before, so a second such cycle is a
+deadlock. Because the number of requests is bounded, every run ends in such a
+cycle or in the idle state, and the check finds every state from which the
+target cannot drain.
+
+Twenty-one cover points make sure that every forwarding distance, the
+rounded FP result at distance three, an FP operation two behind an integer
+one, a 64-bit operation taking its words from two operations, an operation
+waiting for an FP result, poison forwarding, a load and an
+atomic on its word in one head's two slots, both heads holding a plain access
+and then an atomic on one word, the removal of last cycle's grants, a second
+entry offered while its head has yet to see the first one's grant, the
+refusal, a plain access meeting the write-back reservation, the pair, a scrub
+meeting a store, parking, waking by a flip, by a bulk update and by poison,
+and a bulk head waiting for its update register are reached.
 
 Bank path rules
 ---------------
 
-These are the rules the RTL of the new bank path follows. The model checks
+These are the rules the RTL of the bank path follows. The model checks
 them together, and ``make model`` shows the failure of each marked one on a
 faulty copy.
+
+*Late grant* (fault ``no_grant_removal``). The heads see their grants one
+cycle late, from the grant register, so an offer decided in the grant cycle
+still shows the words just granted. The arbiter removes last cycle's grants
+from the offers it reads. Without the removal, an atomic offered alone is
+granted in two cycles in a row and performed twice.
+
+*Offer slots* (fault ``second_before_first``). Each head has two slots, each
+holding one entry and its tag until the cycle after the entry's last grant.
+Entries never move between slots. The older entry is the first. The arbiter
+considers the second only when the first has no word left once last cycle's
+grants are removed, counting held words as left. If the second is considered
+as soon as the first offers nothing, a load held by an atomic in the pipeline
+is overtaken by the store behind it.
+
+*Same-address hold* (fault ``hold_reads_offer``, design review 23). A plain
+access to word w is not offered in the next cycle while w is touched by P1
+(an operation's read in its bank port register), P2, P3 or P4. The hold never
+reads an offer slot. If it does, a load followed in its own queue by an
+atomic on its word is held by that atomic, which waits for the load, and the
+queue stops. P5 is not compared, because an access offered in the next cycle
+drives its macro after P5's write.
+
+*Refusal* (fault ``no_refusal``, design review 23). In the cycle after it
+grants an operation, the arbiter grants no plain access on that operation's
+banks. A plain offer in that cycle was decided before P1 showed the
+operation. Without the refusal, a store offered beside a CAS on its word is
+granted right behind it and lands between the CAS's read and its write-back.
+
+*Bank port timing* (fault ``late_bank_port``, design review 24). The bank
+port registers are loaded in the grant cycle. If they are loaded one cycle
+later, with the hold extended by that cycle, every access drives its macro
+two cycles after its grant, while the reservation below still works one cycle
+ahead, and an access granted four cycles after an atomic on its bank meets the
+atomic's write-back on the macro.
+
+*Write-back reservation* (fault ``reserve_from_execute``, design review 20).
+In cycle t the arbiter grants no bank, to a plain access or to an operation's
+read, that the operation in P4 touches in cycle t, poisoned or not, because
+P5 drives those macros in t+1, when the bank port loaded in t does. Taken from
+P3 instead, a grant in the next cycle meets the write-back on the macro.
 
 *Forwarding.* The table above. The multiplexer in P2 picks P4 over P5 over
 the corrected read, and the P3 input then replaces a word that the P4
@@ -231,42 +306,16 @@ because its alignment in P2 needs the final operand.
 #. An operation is not offered while an FP operation on one of its words is
    in P1, that is, was granted in the cycle before.
 #. When an operation is offered, its offer register also gets a mask of the
-   operation sources whose offer register holds an operation on one of its
-   words, where either of the two is FP. Its own source is among them when the
-   operation moves up behind one. The arbiter does not grant it in a cycle
-   right after it granted a source in the mask, which it reads from its own
-   register of the last operation source granted.
+   operation sources whose offer registers hold an operation on one of its
+   words, where either of the two is FP. The other slot of its own head is
+   among them. The arbiter does not grant it in a cycle right after it granted
+   a source in the mask, which it reads from P1.
 
 So an operation behind an FP operation on its word is granted three cycles
-after it at the earliest (it waits two cycles) and takes the rounded result
-from P5. An FP operation behind an integer operation is granted two cycles
-after it at the earliest (one cycle of wait) and takes the result in P2. An
-integer operation behind an integer operation never waits. The mask is what the offer stage adds: an
-offer decided from flops cannot see an operation granted in the same cycle,
-and without the mask an operation offered beside one it depends on is granted
-right behind it.
-
-*Same-address hold* (fault ``hold_no_offer``, design review 18). A plain
-access to word w is not offered in the next cycle while w is touched by any
-of these registers of the current cycle:
-
-#. the offer register of any operation source, its own head's included,
-#. P1, which holds an operation whose read is in its bank port register,
-#. P2, P3 and P4.
-
-P5 is not compared: an access offered in the next cycle drives its macro two
-cycles later, after P5's write. A held word of a 64-bit plain access holds its
-partner. The P3 and P4 compares are not needed for correctness, because the
-reservation keeps a plain access off the bank in the cycle the operation is in
-P4. A copy without them also passes (591,000 states), and a load behind an
-atomic then returns one cycle earlier. Whether the RTL keeps them is stated in
-the target document.
-
-*Write-back reservation* (fault ``reserve_from_execute``, design review 20).
-In cycle t the arbiter grants no bank, to a plain access or to an operation's
-read, that the operation in P4 touches in cycle t, poisoned or not, because
-P5 drives those macros in t+1, when the bank port loaded in t does. Taken from
-P3 instead, a grant in the next cycle meets the write-back on the macro.
+after it at the earliest and takes the rounded result from P5. An FP
+operation behind an integer operation is granted two cycles after it at the
+earliest and takes the result in P2. An integer operation behind an integer
+operation never waits.
 
 *Scrub* (fault ``scrub_captured``, design review 19). The scrub queue is an
 operation source like the others. A load's bank read in cycle t reaches the
@@ -276,9 +325,8 @@ and forwarding. Writing back the value the load captured loses a store that
 lands in between.
 
 *Bulk update register.* The flit that closes a run retires and hands its count
-to the register in the same cycle if the register is free, and otherwise
-waits. The register is an operation source with its own offer register, so the
-hold, the FP waits and the reservation treat it as they treat a head.
+to the register when the register is free, and otherwise waits. The register
+frees in the cycle after its grant, like a slot.
 
 *Pair rule.* Both words of an aligned pair are granted together to a plain
 access of a flit, as before.
@@ -363,11 +411,14 @@ Message model:
 
 Pipeline model:
 
-- One pair of words and one more row of bank 0, two queue heads with one
-  entry behind each, the bulk head, and three or four requests per run with
-  one fault. The hold mix was cut from five requests to four, and the
-  forwarding mix to three, to keep the run within the limit.
-- The warp head is one 32-bit or 64-bit access at a time. Waves, lanes that
+- One pair of words and one more row of bank 0, two queue heads with two
+  offer slots and one entry behind each, the bulk head, and three or four
+  requests per run with one fault. The hold mix was cut from five requests to
+  four, and the forwarding mix to three, to keep the run within the limit.
+- The scrub queue and the bulk update register have one slot each, and the
+  bulk channel and own-rank flit heads are not modeled apart from the bulk
+  update register. An entry moves into a slot one at a time.
+- The warp head is one 32-bit or 64-bit access in a slot. Waves, lanes that
   share a word, the second candidate of each bank and merges are not
   modeled, nor are data words of bulk flits, so the update register's choice
   of cycles clear of the data banks and its hold of bulk words on its pair
@@ -388,26 +439,32 @@ Pipeline model:
   counts of ordered flits and byte combining are the same 64-bit
   read-modify-write. Response slots, the remote deficit, the error report and
   the bulk acknowledgment are not modeled.
+- The one-shot ECC injection from APB is not modeled. Its rule (taken by the
+  write whose entry enters its slot, spent when its head sees that write's
+  grant) is left to the target's tests.
 
 Results
 -------
 
 Measured with ``make model`` on a shared development machine (Intel Xeon,
 rumur 2025.02.02, two verifier threads per model, the two models side by
-side), over two runs. The times include generating and compiling the
-verifier, and they vary with the load on the machine.
+side, then four checks of single rules at a time), over two runs. The times
+include generating and compiling the verifier, and they vary with the load on
+the machine.
 
 =============================  ===========  ==========  ===========  ==========
 Run                            State size   States      Time         Result
 =============================  ===========  ==========  ===========  ==========
-Message model                  842 bits     569,179     50 to 64 s   No error
-Pipeline model                 442 bits     591,539     93 to 112 s  No error
+Message model                  842 bits     569,179     45 to 73 s   No error
+Pipeline model                 531 bits     714,527     39 to 67 s   No error
 =============================  ===========  ==========  ===========  ==========
 
-Every run with one rule turned off or its fault applied failed as expected,
-within 45 seconds each except the run without the poison wake, which explores
-every state to show the liveness failure and takes up to 100 seconds. The
-whole target takes four and a half to five minutes.
+Every run with one rule turned off or its fault applied failed as expected.
+The twelve faulty copies of the pipeline model failed after 3,490 to 178,637
+states, within 60 seconds each. The run without the poison wake explores
+every state of the message model to show the liveness failure and takes up to
+171 seconds. The whole target took 2 minutes 43 seconds and 4 minutes 9
+seconds.
 
 Test cases from counterexamples
 -------------------------------
@@ -462,7 +519,8 @@ Test                           Unit     Stimulus                                
                                         wait and arrive in consecutive cycles         phase flip
 ``pipe_cas_store_same_cycle``  Target   Word at 0. A remote CAS of 0 to 3 and a       The CAS returns 0 and the word ends 2, or
                                         local store of 2 reach their heads in one     the CAS returns 2 and fails. A CAS that
-                                        cycle, and the CAS wins the bank (review 18)  returns 0 with the word at 3 lost the store
+                                        cycle, and the CAS wins the bank (reviews 18  returns 0 with the word at 3 lost the store
+                                        and 23)
 ``pipe_int_then_fp``           Atomic   Integer add and FP add on one word offered    The FP add is granted two cycles after the
                                         in one cycle from two heads, the integer add  integer add and adds to its result
                                         granted first
@@ -473,5 +531,17 @@ Test                           Unit     Stimulus                                
                                         another row of its bank offered in every      the cycle of the write-back, and the second
                                         following cycle, and a second atomic on the   atomic returns the first one's result
                                         word offered four cycles after the first
-                                        (review 20)
+                                        (reviews 20 and 24)
+``pipe_load_then_atomic``      Target   Word at 0. A remote CAS of 0 to 3 on the      The load returns 3, the local CAS returns 3
+                                        word and a local load of it reach their       and fails, and the local queue goes on to
+                                        heads in one cycle, the CAS wins the bank,    its next entry
+                                        and a local CAS of 0 to 3 on the word enters
+                                        the slot behind the load (review 23)
+``pipe_atomic_once``           Target   Word at 0. One remote integer add on it,      One response with 0, and the word ends 1
+                                        alone in the target
+``pipe_slot_order``            Target   Word at 0. A remote CAS of 0 to 3 on the      The load returns 3, and the store is written
+                                        word and a local load of it reach their       to its bank only after the load has read
+                                        heads in one cycle, the CAS wins the bank,
+                                        and a local store to another row of its bank
+                                        enters the slot behind the load
 =============================  =======  ============================================  ============================================

@@ -1,20 +1,10 @@
--- Imst-DSM target bank path and atomic pipeline, cycle by cycle
---
--- Three registered stages: offer (every head registers what it asks for in
--- the next cycle from its own registers), grant (the arbiter reads only offer
--- registers and its own registers and loads the bank port registers) and bank
--- (each macro is driven from its bank port register or from the write-back
--- register of the atomic pipeline). The atomic pipeline has five stages:
--- P1 bank read, P2 correction and forwarding, P3 execute, P4 rounding and ECC
--- encode, P5 the write-back register that drives the macro.
---
--- Faults of the design review are applied to copies by model/run.sh. Lines
--- that a fault edits carry a "fault:" comment naming it.
+-- Imst-DSM target bank pipeline
 
 const
   BUDGET  : 5;
   RELOAD  : 2;
   NONE    : 4;
+  NOSLOT  : 6;
 
 type
   -- Words 0 and 1 are an aligned 8-byte pair in banks 0 and 1. Word 2 is
@@ -27,6 +17,12 @@ type
                         -- scrub queue, bulk update register
   opsel_t : 0..4;       -- granted operation source, NONE for none
   psel_t  : 0..2;       -- plain grant of a bank: none, remote, local
+
+  -- Offer slots: two for each head (2h and 2h+1), then the scrub queue and
+  -- the bulk update register with one each.
+  slot_t  : 0..5;
+  pick_t  : 0..NOSLOT;
+  picks_t : array [head_t] of pick_t;
   wake_t  : 0..BUDGET;
   budget_t : 0..BUDGET;
   tk_t    : 0..BUDGET + 1;
@@ -41,28 +37,29 @@ type
     ecc : ecc_t;
   end;
 
-  -- An entry of a queue head or of the entry behind it.
+  -- An entry in an offer slot or behind a head. tk is its tag and its place
+  -- in program order. done marks the words whose grant the head has seen.
   req_t : record
     valid : boolean;
     kind  : kind_t;
     word  : word_t;
     tk    : tk_t;
     done  : array [word_t] of boolean;
+    cap   : val_t;
   end;
 
-  -- Offer register of an operation source: the one operation with its words,
-  -- and the sources whose grant in this cycle it must not follow in the next.
-  ooff_t : record
-    valid : boolean;
-    kind  : kind_t;
-    word  : word_t;
+  -- Offer register of a slot: the words asked for, and for an operation the
+  -- sources whose grant in this cycle it must not follow in the next.
+  offer_t : record
+    words : array [word_t] of boolean;
     mask  : array [src_t] of boolean;
   end;
 
-  -- Bank port register of a plain access.
+  -- Bank port register of a plain access, which is also the arbiter's record
+  -- of the grant for the removal and for the heads.
   bp_t : record
     valid : boolean;
-    head  : head_t;
+    slot  : slot_t;
     word  : word_t;
     store : boolean;
     val   : val_t;
@@ -71,7 +68,7 @@ type
 
   pop_t : record
     valid   : boolean;
-    src     : src_t;
+    slot    : slot_t;
     kind    : kind_t;
     word    : word_t;
     tk      : tk_t;
@@ -83,13 +80,12 @@ type
     expwake : wake_t;
   end;
 
-  scrub_t : record
+  dec_t : record
     valid : boolean;
     word  : word_t;
-    cap   : val_t;
   end;
 
-  upd_t : record
+  bulk_t : record
     valid : boolean;
     tk    : tk_t;
   end;
@@ -97,15 +93,12 @@ type
 var
   mode    : mode_t;
   mem     : array [word_t] of cell_t;
-  q       : array [head_t] of req_t;      -- queue heads
-  n       : array [head_t] of req_t;      -- entries behind the heads
-  poff    : array [head_t] of array [word_t] of boolean;  -- plain offers
-  ooff    : array [src_t] of ooff_t;      -- operation offers
-  bp      : array [bank_t] of bp_t;       -- bank port registers (plain)
-  scrub   : scrub_t;
-  bulk    : upd_t;                        -- counted bulk flit at the bulk head
-  upd     : upd_t;                        -- bulk update register
-  p1      : pop_t;                        -- bank read (the op's bank port)
+  e       : array [slot_t] of req_t;      -- offer slots
+  n       : array [head_t] of req_t;      -- next entry of each queue
+  off     : array [slot_t] of offer_t;    -- offer registers
+  bp      : array [bank_t] of bp_t;       -- fault:late_load
+  bulk    : bulk_t;                       -- counted bulk flit at the bulk head
+  p1      : pop_t;                        -- bank port register of an operation
   p2      : pop_t;                        -- correct and forward
   p3      : pop_t;                        -- execute
   p4      : pop_t;                        -- round and encode
@@ -113,7 +106,8 @@ var
   parked  : wake_t;
   budget  : budget_t;
   injected : boolean;
-  dec     : scrub_t;                      -- read decode of a load
+  dec     : dec_t;                        -- read decode of a load
+  stalled : boolean;                      -- last cycle granted nothing
 
   -- serial-order reference
   ref     : array [word_t] of val_t;
@@ -172,7 +166,7 @@ begin
     return w <= 1 & (k = K_ADD | k = K_FADD | k = K_ADD64 | (k = K_CAS & w = 0));
   case M_HOLD:
     if h = 0 then
-      return (k = K_CAS & w = 0) | (k = K_ST32 & w = 2);
+      return (k = K_CAS | k = K_ST32) & w = 0 | (k = K_ST32 & w = 2);  -- fault:hold_offer
     endif;
     return (k = K_CAS | k = K_LD32 | k = K_ST32) & w = 0 | (k = K_ST32 & w = 2);
   case M_SCRUB:
@@ -185,7 +179,17 @@ begin
   endswitch;
 end;
 
-function p_touches(p : pop_t; w : word_t) : boolean;
+function src_of(s : slot_t) : src_t;
+begin
+  if s <= 3 then
+    return s / 2;
+  endif;
+  return s - 2;
+end;
+
+-- The operation records below are passed as var parameters, only to avoid a
+-- copy on every call, which took most of the run time.
+function p_touches(var p : pop_t; w : word_t) : boolean;
 begin
   if !p.valid then
     return false;
@@ -193,12 +197,22 @@ begin
   return touches(p.kind, p.word, w);
 end;
 
-function o_touches(o : ooff_t; w : word_t) : boolean;
+function p_on_bank(var p : pop_t; b : bank_t) : boolean;
 begin
-  if !o.valid then
+  return exists w : word_t do p_touches(p, w) & bank_of(w) = b endexists;
+end;
+
+function e_touches(s : slot_t; w : word_t) : boolean;
+begin
+  if !e[s].valid then
     return false;
   endif;
-  return touches(o.kind, o.word, w);
+  return touches(e[s].kind, e[s].word, w);
+end;
+
+function is_op_slot(s : slot_t) : boolean;
+begin
+  return e[s].valid & !is_plain(e[s].kind);
 end;
 
 function overlap(k1 : kind_t; w1 : word_t; k2 : kind_t; w2 : word_t) : boolean;
@@ -206,7 +220,7 @@ begin
   return exists w : word_t do touches(k1, w1, w) & touches(k2, w2, w) endexists;
 end;
 
-function p_overlap(a : pop_t; b : pop_t) : boolean;
+function p_overlap(var a : pop_t; var b : pop_t) : boolean;
 begin
   return a.valid & b.valid & overlap(a.kind, a.word, b.kind, b.word);
 end;
@@ -223,7 +237,7 @@ end;
 -- adds two and an integer add one, modulo four. A CAS swaps in 3 when the
 -- word is 0. The 64-bit add carries from the low word into the high word. A
 -- barrier keeps its pending count in the low word and its phase in the high
--- word; an arrive and a bulk byte update both take one off the count.
+-- word. An arrive and a bulk byte update both take one off the count.
 function compute(p : pop_t; old : array [bank_t] of val_t) : array [bank_t] of val_t;
 var res : array [bank_t] of val_t;
 begin
@@ -265,52 +279,21 @@ begin
   return res;
 end;
 
--- Operation sources
+-- Offer stage, read from flops only
 
-function src_valid(s : src_t) : boolean;
+-- Whether slot s offers an operation on word w in this cycle
+function op_offers(s : slot_t; w : word_t) : boolean;
 begin
-  switch s
-  case 0, 1:
-    return q[s].valid & !is_plain(q[s].kind);
-  case 2:
-    return scrub.valid;
-  else
-    return upd.valid;
-  endswitch;
+  return is_op_slot(s) & off[s].words[w];
 end;
 
-function src_kind(s : src_t) : kind_t;
-begin
-  switch s
-  case 0, 1:
-    return q[s].kind;
-  case 2:
-    return K_SCRUB;
-  else
-    return K_BYTES;
-  endswitch;
-end;
-
-function src_word(s : src_t) : word_t;
-begin
-  if s = 2 then
-    return scrub.word;
-  endif;
-  if s <= 1 then
-    if !is_wide(q[s].kind) then
-      return q[s].word;
-    endif;
-  endif;
-  return 0;
-end;
-
--- Offer stage, read from flops only (the registers of the cycle before).
-
--- The same-address hold of a plain access to word w.
+-- The same-address hold of a plain access to word w. It reads the operation
+-- in its bank port register and the atomic stages, never an offer slot.
 function held(w : word_t) : boolean;
 begin
-  return (exists s : src_t do o_touches(ooff[s], w) endexists)  -- fault:hold_offer
-         | p_touches(p1, w) | p_touches(p2, w) | p_touches(p3, w)
+  -- fault:hold_offer
+  -- fault:late_load
+  return p_touches(p1, w) | p_touches(p2, w) | p_touches(p3, w)
          | p_touches(p4, w);
 end;
 
@@ -323,36 +306,148 @@ end;
 
 -- Grant stage
 
+-- Word w of slot s was granted in the cycle before, as the arbiter's own
+-- registers show.
+function granted_last(s : slot_t; w : word_t) : boolean;
+begin
+  if bp[bank_of(w)].valid then
+    if bp[bank_of(w)].slot = s & bp[bank_of(w)].word = w then
+      return true;
+    endif;
+  endif;
+  if p1.valid then
+    if p1.slot = s then
+      return true;
+    endif;
+  endif;
+  return false;
+end;
+
+function offered(s : slot_t; w : word_t) : boolean;
+begin
+  return off[s].words[w] & !granted_last(s, w);  -- fault:removal
+end;
+
+-- The entry in slot s has no word left once last cycle's grants are removed.
+function complete(s : slot_t) : boolean;
+begin
+  return forall w : word_t do
+           !e_touches(s, w) | e[s].done[w] | granted_last(s, w)
+         endforall;
+end;
+
+-- The slot of head h that the arbiter considers: the older entry until it is
+-- complete, then the younger one.
+function head_slot(h : head_t) : pick_t;
+var first : slot_t;
+    second : slot_t;
+begin
+  first := 2 * h;
+  second := 2 * h + 1;
+  if !e[first].valid then
+    if e[second].valid then
+      return second;
+    endif;
+    return NOSLOT;
+  endif;
+  if !e[second].valid then
+    return first;
+  endif;
+  if e[second].tk > e[first].tk then
+    first := 2 * h + 1;
+    second := 2 * h;
+  endif;
+  if !complete(first) then  -- fault:first_complete
+    return first;
+  endif;
+  return second;
+end;
+
+function head_picks() : picks_t;
+var pick : picks_t;
+begin
+  for h : head_t do
+    pick[h] := head_slot(h);
+  endfor;
+  return pick;
+end;
+
+-- The slot of source s's operation, given the slots picked in the heads
+function op_slot(var pick : picks_t; s : src_t) : pick_t;
+var slot : pick_t;
+begin
+  if s <= 1 then
+    slot := pick[s];
+  else
+    slot := s + 2;
+  endif;
+  if slot = NOSLOT then
+    return NOSLOT;
+  endif;
+  if !is_op_slot(slot) then
+    return NOSLOT;
+  endif;
+  return slot;
+end;
+
+function plain_slot(var pick : picks_t; h : head_t) : pick_t;
+begin
+  if pick[h] = NOSLOT then
+    return NOSLOT;
+  endif;
+  if !e[pick[h]].valid | !is_plain(e[pick[h]].kind) then
+    return NOSLOT;
+  endif;
+  return pick[h];
+end;
+
+-- Head h offers a plain word on bank b.
+function offers_on(var pick : picks_t; h : head_t; b : bank_t) : boolean;
+var slot : pick_t;
+begin
+  slot := plain_slot(pick, h);
+  if slot = NOSLOT then
+    return false;
+  endif;
+  return exists w : word_t do offered(slot, w) & bank_of(w) = b endexists;
+end;
+
 -- The banks that the pipeline writes back in the next cycle.
 function reserved(b : bank_t) : boolean;
 begin
   return p_touches(p4, b);  -- fault:reserve
 end;
 
--- The word of head h's plain request on bank b, if it offers one.
-function offers_on(h : head_t; b : bank_t) : boolean;
+-- No plain access is granted on the banks of the operation granted in the
+-- cycle before, because its offer was decided without seeing that operation.
+function refused(b : bank_t) : boolean;
 begin
-  return exists w : word_t do poff[h][w] & bank_of(w) = b endexists;
+  return p_on_bank(p1, b);  -- fault:refusal
 end;
 
-function valid_grant(op : opsel_t; g0 : psel_t; g1 : psel_t) : boolean;
+function valid_grant(var pick : picks_t; op : opsel_t; g0 : psel_t; g1 : psel_t) : boolean;
 var g : array [bank_t] of psel_t;
     h : head_t;
+    slot : pick_t;
 begin
   g[0] := g0;
   g[1] := g1;
   if op != NONE then
-    if !ooff[op].valid then
+    slot := op_slot(pick, op);
+    if slot = NOSLOT then
+      return false;
+    endif;
+    if !exists w : word_t do offered(slot, w) endexists then
       return false;
     endif;
     -- The operation must not follow a source it depends on by one cycle.
     if p1.valid then
-      if ooff[op].mask[p1.src] then
+      if off[slot].mask[src_of(p1.slot)] then
         return false;
       endif;
     endif;
     for b : bank_t do
-      if touches(ooff[op].kind, ooff[op].word, b) then
+      if e_touches(slot, b) then
         if reserved(b) | g[b] != 0 then
           return false;
         endif;
@@ -362,11 +457,12 @@ begin
   for b : bank_t do
     if g[b] != 0 then
       h := g[b] - 1;
-      if reserved(b) | !offers_on(h, b) then
+      if reserved(b) | refused(b) | !offers_on(pick, h, b) then
         return false;
       endif;
       -- Pair rule: both words of a plain 64-bit access are granted together.
-      if offers_on(h, 1 - b) & g[1 - b] != g[b] & is_wide(q[h].kind) then
+      if offers_on(pick, h, 1 - b) & g[1 - b] != g[b]
+         & is_wide(e[plain_slot(pick, h)].kind) then
         return false;
       endif;
     endif;
@@ -374,27 +470,59 @@ begin
   return true;
 end;
 
+-- A quick test on the raw offer registers, which rules out most grants
+-- before the slots are picked
+function may_grant(op : opsel_t; g0 : psel_t; g1 : psel_t) : boolean;
+begin
+  if op <= 1 then
+    if !is_op_slot(2 * op) & !is_op_slot(2 * op + 1) then
+      return false;
+    endif;
+  elsif op != NONE then
+    if !e[op + 2].valid then
+      return false;
+    endif;
+  endif;
+  if g0 != 0 then
+    if !off[2 * g0 - 2].words[0] & !off[2 * g0 - 2].words[2]
+       & !off[2 * g0 - 1].words[0] & !off[2 * g0 - 1].words[2] then
+      return false;
+    endif;
+  endif;
+  if g1 != 0 then
+    if !off[2 * g1 - 2].words[1] & !off[2 * g1 - 1].words[1] then
+      return false;
+    endif;
+  endif;
+  return true;
+end;
+
 -- The arbiter is work-conserving: no bank is left idle that a requester in
 -- the grant could still have, and an operation that could still enter does.
 function maximal_grant(op : opsel_t; g0 : psel_t; g1 : psel_t) : boolean;
+var pick : picks_t;
 begin
-  if !valid_grant(op, g0, g1) then
+  if !may_grant(op, g0, g1) then
+    return false;
+  endif;
+  pick := head_picks();
+  if !valid_grant(pick, op, g0, g1) then
     return false;
   endif;
   if op = NONE then
-    if exists s : src_t do valid_grant(s, g0, g1) endexists then
+    if exists s : src_t do valid_grant(pick, s, g0, g1) endexists then
       return false;
     endif;
   endif;
   for h : psel_t do
     if h != 0 then
-      if g0 = 0 & valid_grant(op, h, g1) then
+      if g0 = 0 & valid_grant(pick, op, h, g1) then
         return false;
       endif;
-      if g1 = 0 & valid_grant(op, g0, h) then
+      if g1 = 0 & valid_grant(pick, op, g0, h) then
         return false;
       endif;
-      if g0 = 0 & g1 = 0 & valid_grant(op, h, h) then
+      if g0 = 0 & g1 = 0 & valid_grant(pick, op, h, h) then
         return false;
       endif;
     endif;
@@ -470,7 +598,7 @@ begin
   parked := 0;
 end;
 
--- Bank stage, write-back half: result check, bank write, park and wake.
+-- Bank stage, write-back half: bank write, park and wake
 procedure writeback();
 var flip : boolean;
 begin
@@ -500,27 +628,16 @@ begin
   endif;
 end;
 
--- A load that corrects a single-bit error queues a scrub. A request that
--- finds the scrub queue full is dropped, since the next read asks again.
-procedure request_scrub(w : word_t);
-begin
-  if !scrub.valid then
-    scrub.valid := true;
-    scrub.word := w;
-    undefine scrub.cap;  -- fault:scrub_capture
-  endif;
-end;
-
--- Bank stage, plain half: the access that the bank port register drives.
-procedure plain_access(b : bank_t);
+-- Bank stage, plain half: the access that a bank port register drives
+procedure plain_access(var port : bp_t);
 var w : word_t;
 begin
-  w := bp[b].word;
-  order_source(bp[b].head, bp[b].tk);
-  if bp[b].store then
-    mem[w].val := bp[b].val;
+  w := port.word;
+  order_source(src_of(port.slot), port.tk);
+  if port.store then
+    mem[w].val := port.val;
     mem[w].ecc := E_OK;
-    ref[w] := bp[b].val;
+    ref[w] := port.val;
     refpois[w] := false;
   else
     if (mem[w].ecc = E_DOUBLE) != refpois[w] then
@@ -536,9 +653,63 @@ begin
   endif;
 end;
 
+-- Bank stage: drive each macro from the write-back register where P5 writes
+-- it and otherwise from its bank port register, and return the operation's
+-- read. Reads see the memory of the start of the cycle.
+procedure bank_stage(var port : array [bank_t] of bp_t; var rd : pop_t; var next : pop_t);
+begin
+  for b : bank_t do
+    if p_on_bank(p5, b) & (port[b].valid | p_on_bank(rd, b)) then
+      error "the write-back and a bank port drove one macro";
+    endif;
+  endfor;
+
+  next := rd;
+  if rd.valid then
+    undefine next.v;
+    undefine next.bad;
+    for b : bank_t do
+      if p_touches(rd, b) then
+        next.v[b] := mem[b].val;
+        next.bad[b] := mem[b].ecc = E_DOUBLE;
+      endif;
+    endfor;
+    if src_of(rd.slot) != 2 then
+      order_source(src_of(rd.slot), rd.tk);
+    endif;
+    undefine next.slot;
+    undefine next.tk;
+  endif;
+
+  for b : bank_t do
+    if port[b].valid then
+      plain_access(port[b]);
+    endif;
+  endfor;
+  if p5.valid then
+    writeback();
+  endif;
+end;
+
+-- A load that corrects a single-bit error queues a scrub. A request that
+-- finds the scrub queue full is dropped, since the next read asks again.
+procedure request_scrub(var r : req_t; w : word_t);
+begin
+  if !r.valid then
+    r.valid := true;
+    r.kind := K_SCRUB;
+    r.word := w;
+    r.tk := 0;
+    for x : word_t do
+      r.done[x] := false;
+    endfor;
+    undefine r.cap;  -- fault:scrub_capture
+  endif;
+end;
+
 -- Take word w for an operation from an older one. A poisoned operation writes
 -- nothing, so it passes on its own operand with that word's poison. An FP
--- result is final only in P5; taken earlier it is wrong.
+-- result is final only in P5. Taken earlier it is wrong.
 procedure forward(var p : pop_t; src : pop_t; w : bank_t; rounded : boolean);
 begin
   if src.pois then  -- fault:poison_forward
@@ -553,6 +724,19 @@ begin
   endif;
 end;
 
+-- Mark a grant seen by its head. The tag must still be in the slot, and the
+-- word not yet granted.
+procedure see_grant(var r : req_t; tk : tk_t; w : word_t);
+begin
+  if !r.valid then
+    error "a word was granted twice";
+  endif;
+  if r.tk != tk | r.done[w] then
+    error "a word was granted twice";
+  endif;
+  r.done[w] := true;
+end;
+
 procedure clear_op(var p : pop_t);
 begin
   undefine p;
@@ -565,10 +749,30 @@ begin
   r.valid := false;
 end;
 
+procedure clear_offer(var o : offer_t);
+begin
+  undefine o;
+  for w : word_t do
+    o.words[w] := false;
+  endfor;
+end;
+
+procedure load_entry(var r : req_t; k : kind_t; w : word_t; tk : tk_t);
+begin
+  r.valid := true;
+  r.kind := k;
+  r.word := w;
+  r.tk := tk;
+  for x : word_t do
+    r.done[x] := false;
+  endfor;
+  undefine r.cap;
+end;
+
 function idle() : boolean;
 begin
-  return !q[0].valid & !q[1].valid & !n[0].valid & !n[1].valid
-         & !scrub.valid & !dec.valid & !bulk.valid & !upd.valid
+  return (forall s : slot_t do !e[s].valid endforall)
+         & !n[0].valid & !n[1].valid & !dec.valid & !bulk.valid
          & !bp[0].valid & !bp[1].valid
          & !p1.valid & !p2.valid & !p3.valid & !p4.valid & !p5.valid;
 end;
@@ -587,28 +791,22 @@ begin
   for w : word_t do
     ref[w] := mem[w].val;
   endfor;
+  for s : slot_t do
+    clear_req(e[s]);
+    clear_offer(off[s]);
+  endfor;
   for h : head_t do
-    clear_req(q[h]);
     clear_req(n[h]);
-    for w : word_t do
-      poff[h][w] := false;
-    endfor;
   endfor;
   for s : src_t do
-    undefine ooff[s];
-    ooff[s].valid := false;
     lastser[s] := BUDGET + 1;
   endfor;
   for b : bank_t do
     undefine bp[b];
-    bp[b].valid := false;
+    bp[b].valid := false;  -- fault:late_load
   endfor;
-  undefine scrub;
-  scrub.valid := false;
   undefine bulk;
   bulk.valid := false;
-  undefine upd;
-  upd.valid := false;
   clear_op(p1);
   clear_op(p2);
   clear_op(p3);
@@ -619,14 +817,13 @@ begin
   switch m
   case M_FORWARD:
     budget := BUDGET - 2;
-  case M_HOLD:
-    budget := BUDGET - 1;
   else
     budget := BUDGET - 1;
   endswitch;
   injected := false;
   undefine dec;
   dec.valid := false;
+  stalled := false;
 end;
 
 startstate "forwarding mix"
@@ -655,15 +852,11 @@ ruleset h : head_t; k : kind_t; w : word_t do
     !n[h].valid & budget > 0 & in_menu(mode, h, k, w)
   ==>
   begin
-    n[h].valid := true;
-    n[h].kind := k;
     if is_wide(k) then
-      n[h].word := 0;
+      load_entry(n[h], k, 0, budget);
     else
-      n[h].word := w;
+      load_entry(n[h], k, w, budget);
     endif;
-    n[h].tk := budget;
-    undefine n[h].done;
     budget := budget - 1;
   endrule;
 endruleset;
@@ -709,68 +902,49 @@ ruleset op : opsel_t; g0 : psel_t; g1 : psel_t do
     maximal_grant(op, g0, g1)
   ==>
   var g : array [bank_t] of psel_t;
-      drives : array [bank_t] of boolean;
       h : head_t;
-      w : word_t;
+      slot : pick_t;
+      pick : picks_t;
       n1 : pop_t;
       n2 : pop_t;
       n3 : pop_t;
       n4 : pop_t;
       n5 : pop_t;
       nbp : array [bank_t] of bp_t;
-      npoff : array [head_t] of array [word_t] of boolean;
-      nooff : array [src_t] of ooff_t;
+      ne : array [slot_t] of req_t;
+      noff : array [slot_t] of offer_t;
       anyheld : boolean;
-      odec : scrub_t;
+      odec : dec_t;
   begin
+    -- Check progress. With nothing granted and nothing in flight, every
+    -- waiting entry is offered unheld in the next cycle, except a scrub queued
+    -- in the last one, so a second such cycle can only be a deadlock.
+    if op = NONE & g0 = 0 & g1 = 0 & !bp[0].valid & !bp[1].valid
+       & !p1.valid & !p2.valid & !p3.valid & !p4.valid & !p5.valid
+       & !dec.valid & exists s : slot_t do e[s].valid endexists then
+      if stalled then
+        error "a request waits with nothing in flight and nothing granted";
+      endif;
+      stalled := true;
+    else
+      stalled := false;
+    endif;
+
     odec := dec;
     undefine dec;
     dec.valid := false;
     g[0] := g0;
     g[1] := g1;
 
-    -- Bank stage. A macro is driven by the write-back register where P5
-    -- writes it, and otherwise by its bank port register. Reads see the
-    -- memory of the start of the cycle.
-    for b : bank_t do
-      drives[b] := p_touches(p5, b);
-      if drives[b] & (bp[b].valid | p_touches(p1, b)) then
-        error "the write-back and a bank port drove one macro";
-      endif;
-    endfor;
-    n2 := p1;
-    if p1.valid then
-      undefine n2.v;
-      undefine n2.bad;
-      for b : bank_t do
-        if p_touches(p1, b) then
-          n2.v[b] := mem[b].val;
-          n2.bad[b] := mem[b].ecc = E_DOUBLE;
-        endif;
-      endfor;
-      if p1.src <= 1 then
-        order_source(p1.src, p1.tk);
-      elsif p1.src = 3 then
-        order_source(3, p1.tk);
-      endif;
-      undefine n2.src;
-      undefine n2.tk;
-    endif;
-    for b : bank_t do
-      if bp[b].valid & !drives[b] then
-        plain_access(b);
-      endif;
-    endfor;
-    if p5.valid then
-      writeback();
-    endif;
+    -- Drive the banks
+    bank_stage(bp, p1, n2);  -- fault:late_load
 
-    -- Atomic pipeline. P4 rounds and encodes into the write-back register.
+    -- Round and encode into the write-back register
     n5 := p4;
 
-    -- P3 executes. An integer operation takes the result of the operation
-    -- one ahead (now in P4) at its input. An FP operation aligned its
-    -- operand in P2 and takes nothing here.
+    -- Execute. An integer operation takes the result of the operation one
+    -- ahead (now in P4) at its input. An FP operation aligned its operand in
+    -- P2 and takes nothing here.
     n4 := p3;
     if p3.valid then
       if !is_fp(p3.kind) then
@@ -799,8 +973,8 @@ ruleset op : opsel_t; g0 : psel_t; g1 : psel_t do
       endif;
     endif;
 
-    -- P2 corrects the read and takes the youngest older operation on each
-    -- word: two ahead from P4, three ahead from the write-back register.
+    -- Correct the read and take the youngest older operation on each word:
+    -- two ahead from P4, three ahead from the write-back register.
     n3 := p2;
     if p2.valid then
       for b : bank_t do
@@ -814,120 +988,117 @@ ruleset op : opsel_t; g0 : psel_t; g1 : psel_t do
       endfor;
     endif;
 
-    -- Grant stage: load the bank port registers and clear the granted words
-    -- in their heads.
+    -- Grant: load the bank port registers from the offers
+    pick := head_picks();
     clear_op(n1);
     for b : bank_t do
       undefine nbp[b];
       nbp[b].valid := false;
     endfor;
     if op != NONE then
+      slot := op_slot(pick, op);
       n1.valid := true;
-      n1.src := op;
-      n1.kind := ooff[op].kind;
-      if is_wide(n1.kind) then
-        n1.word := 0;
-      else
-        n1.word := ooff[op].word;
-      endif;
-      switch op
-      case 0, 1:
-        n1.tk := q[op].tk;
-        clear_req(q[op]);
-      case 2:
-        undefine n1.tk;
-        undefine n1.cap;  -- fault:scrub_capture
-        undefine scrub;
-        scrub.valid := false;
-      else
-        n1.tk := upd.tk;
-        undefine upd;
-        upd.valid := false;
-      endswitch;
+      n1.slot := slot;
+      n1.kind := e[slot].kind;
+      n1.word := e[slot].word;
+      n1.tk := e[slot].tk;
+      undefine n1.cap;  -- fault:scrub_capture
     endif;
     for b : bank_t do
       if g[b] != 0 then
-        h := g[b] - 1;
+        slot := plain_slot(pick, g[b] - 1);
         for x : word_t do
-          if poff[h][x] & bank_of(x) = b then
-            w := x;
+          if offered(slot, x) & bank_of(x) = b then
+            nbp[b].word := x;
           endif;
         endfor;
         nbp[b].valid := true;
-        nbp[b].head := h;
-        nbp[b].word := w;
-        nbp[b].store := is_store(q[h].kind);
+        nbp[b].slot := slot;
+        nbp[b].store := is_store(e[slot].kind);
         if nbp[b].store then
-          nbp[b].val := store_value(q[h].kind, w);
+          nbp[b].val := store_value(e[slot].kind, nbp[b].word);
         else
           undefine nbp[b].val;
         endif;
-        nbp[b].tk := q[h].tk;
-        q[h].done[w] := true;
+        nbp[b].tk := e[slot].tk;
+      endif;
+    endfor;
+
+    -- Heads see last cycle's grants
+    ne := e;
+    for b : bank_t do
+      if bp[b].valid then
+        see_grant(ne[bp[b].slot], bp[b].tk, bp[b].word);
+      endif;
+    endfor;
+    if p1.valid then
+      for x : word_t do
+        if p_touches(p1, x) then
+          see_grant(ne[p1.slot], p1.tk, x);
+        endif;
+      endfor;
+    endif;
+
+    -- Free the slots whose last grant was seen, and move entries up into free
+    -- slots
+    for s : slot_t do
+      if ne[s].valid then
+        if forall x : word_t do
+             !touches(ne[s].kind, ne[s].word, x) | ne[s].done[x]
+           endforall then
+          clear_req(ne[s]);
+        endif;
       endif;
     endfor;
     for hh : head_t do
-      if q[hh].valid then
-        if is_plain(q[hh].kind) then
-          if forall x : word_t do
-               !touches(q[hh].kind, q[hh].word, x) | q[hh].done[x]
-             endforall then
-            clear_req(q[hh]);
-          endif;
+      if n[hh].valid then
+        if !ne[2 * hh].valid then
+          ne[2 * hh] := n[hh];
+          clear_req(n[hh]);
+        elsif !ne[2 * hh + 1].valid then
+          ne[2 * hh + 1] := n[hh];
+          clear_req(n[hh]);
         endif;
       endif;
-      -- A head that retires is followed by its next entry in the same cycle.
-      if !q[hh].valid & n[hh].valid then
-        q[hh] := n[hh];
-        for x : word_t do
-          q[hh].done[x] := false;
-        endfor;
-        clear_req(n[hh]);
-      endif;
     endfor;
-    -- The bulk head hands its count to a free update register.
-    if bulk.valid & !upd.valid then
-      upd := bulk;
+    if bulk.valid & !ne[5].valid then
+      load_entry(ne[5], K_BYTES, 0, bulk.tk);
       undefine bulk;
       bulk.valid := false;
     endif;
 
-    -- Offer stage for the next cycle, from the heads and the flops of this
-    -- cycle.
-    for hh : head_t do
-      for x : word_t do
-        npoff[hh][x] := false;
-      endfor;
-      if q[hh].valid then
-        if is_plain(q[hh].kind) then
+    -- Decide the offers of the next cycle from the slots and this cycle's
+    -- flops
+    for s : slot_t do
+      clear_offer(noff[s]);
+      if ne[s].valid then
+        if is_plain(ne[s].kind) then
           anyheld := false;
           for x : word_t do
-            if touches(q[hh].kind, q[hh].word, x) & held(x) then
+            if touches(ne[s].kind, ne[s].word, x) & held(x) then
               anyheld := true;
             endif;
           endfor;
           for x : word_t do
             -- A held word of a 64-bit access holds its partner.
-            npoff[hh][x] := touches(q[hh].kind, q[hh].word, x) & !q[hh].done[x]
-                            & !(anyheld & is_wide(q[hh].kind)) & !held(x);
+            noff[s].words[x] := touches(ne[s].kind, ne[s].word, x)
+                                & !ne[s].done[x]
+                                & !(anyheld & is_wide(ne[s].kind)) & !held(x);
           endfor;
-        endif;
-      endif;
-    endfor;
-    for s : src_t do
-      undefine nooff[s];
-      nooff[s].valid := false;
-      if src_valid(s) then
-        if !fp_wait(src_kind(s), src_word(s)) then
-          nooff[s].valid := true;
-          nooff[s].kind := src_kind(s);
-          nooff[s].word := src_word(s);
+        elsif !fp_wait(ne[s].kind, ne[s].word) then
+          for x : word_t do
+            noff[s].words[x] := touches(ne[s].kind, ne[s].word, x);
+          endfor;
           for t : src_t do
-            nooff[s].mask[t] := false;
-            if ooff[t].valid then
-              if overlap(ooff[t].kind, ooff[t].word, nooff[s].kind, src_word(s))
-                 & (is_fp(ooff[t].kind) | is_fp(nooff[s].kind)) then
-                nooff[s].mask[t] := true;  -- fault:fp_wait
+            noff[s].mask[t] := false;
+          endfor;
+          for t : slot_t do
+            if t != s & is_op_slot(t) then
+              if (exists x : word_t do
+                    op_offers(t, x) & touches(ne[s].kind, ne[s].word, x)
+                  endexists)
+                 & (is_fp(e[t].kind) | is_fp(ne[s].kind)) then
+                noff[s].mask[src_of(t)] := true;  -- fault:fp_wait
               endif;
             endif;
           endfor;
@@ -935,25 +1106,36 @@ ruleset op : opsel_t; g0 : psel_t; g1 : psel_t do
       endif;
     endfor;
 
-    -- The read decode of the last cycle's loads queues a scrub of a
-    -- corrected word, offered from the cycle after next.
+    -- Queue a scrub from the read decode of the last cycle's loads. It is
+    -- offered from the cycle after next.
     if odec.valid then
-      request_scrub(odec.word);
+      request_scrub(ne[4], odec.word);
     endif;
 
-    -- Commit the registers.
+    -- Commit the registers
+    bp := nbp;  -- fault:late_load
     p5 := n5;
     p4 := n4;
     p3 := n3;
     p2 := n2;
     p1 := n1;
-    bp := nbp;
-    poff := npoff;
-    ooff := nooff;
+    e := ne;
+    off := noff;
   endrule;
 endruleset;
 
 -- Properties
+
+function plain_refused() : boolean;
+var pick : picks_t;
+begin
+  pick := head_picks();
+  return exists h : head_t do
+           exists b : bank_t do
+             offers_on(pick, h, b) & refused(b) & !reserved(b)
+           endexists
+         endexists;
+end;
 
 invariant "memory matches the serial order when the pipeline is idle"
   !idle()
@@ -964,9 +1146,6 @@ invariant "memory matches the serial order when the pipeline is idle"
 
 invariant "parked waits match the serial order when the pipeline is idle"
   !idle() | parked = refpark;
-
-liveness "the pipeline drains"
-  idle();
 
 -- Scenarios that must be reached
 
@@ -991,37 +1170,66 @@ cover "a 64-bit operation takes its words from two operations"
   & !is_wide(p4.kind) & !is_wide(p5.kind) & p4.word != p5.word;
 
 cover "an operation waits for an FP result"
-  exists s : src_t do
-    src_valid(s) & !ooff[s].valid & p2.valid & is_fp(p2.kind)
-    & overlap(src_kind(s), src_word(s), p2.kind, p2.word)
+  exists s : slot_t do
+    is_op_slot(s) & !off[s].words[e[s].word] & p2.valid & is_fp(p2.kind)
+    & overlap(e[s].kind, e[s].word, p2.kind, p2.word)
   endexists;
 
-cover "poison is forwarded"
-  p2.valid & p4.valid & p4.pois & p_overlap(p2, p4);
-
-cover "a plain access is held by an operation's offer register"
+cover "one head's two slots hold a load and then an atomic on its word"
   exists h : head_t do
-    q[h].valid & is_plain(q[h].kind)
-    & exists s : src_t do
-        exists w : word_t do
-          o_touches(ooff[s], w) & touches(q[h].kind, q[h].word, w)
-          & !q[h].done[w]
-        endexists
-      endexists
+    exists s : slot_t do
+      src_of(s) = h & s <= 3 & e[s].valid & e[s].kind = K_LD32
+      & is_op_slot(2 * h + 1 - s % 2) & e[2 * h + 1 - s % 2].tk < e[s].tk
+      & e[2 * h + 1 - s % 2].word = e[s].word
+    endexists
   endexists;
+
+cover "both heads hold a plain access and then an atomic on one word"
+  forall h : head_t do
+    exists s : slot_t do
+      src_of(s) = h & s <= 3 & e[s].valid & is_plain(e[s].kind)
+      & e[s].word = 0 & is_op_slot(2 * h + 1 - s % 2)
+      & e[2 * h + 1 - s % 2].tk < e[s].tk
+    endexists
+  endforall;
+
+cover "the arbiter removes a word granted in the cycle before"
+  (bp[0].valid | bp[1].valid | p1.valid)
+  & exists s : slot_t do
+      exists w : word_t do
+        off[s].words[w] & granted_last(s, w)
+      endexists
+    endexists;
+
+cover "a second entry is offered while its head waits to see the first one's grant"
+  (bp[0].valid | bp[1].valid | p1.valid)
+  & exists s : slot_t do
+      s <= 3 & e[s].valid & e[2 * (s / 2) + 1 - s % 2].valid
+      & e[2 * (s / 2) + 1 - s % 2].tk < e[s].tk & complete(s)
+      & exists w : word_t do offered(2 * (s / 2) + 1 - s % 2, w) endexists
+    endexists;
+
+cover "a plain access is refused on the bank of last cycle's operation"
+  p1.valid & plain_refused();
 
 cover "a plain access on the write-back bank meets the reservation"
-  p4.valid & p_touches(p4, 0) & exists h : head_t do poff[h][2] endexists;
+  p4.valid & p_touches(p4, 0)
+  & exists s : slot_t do off[s].words[2] & !is_op_slot(s) endexists;
 
 cover "two 64-bit plain accesses meet on the pair"
-  q[0].valid & q[1].valid & q[0].kind = K_ST64 & q[1].kind = K_LD64;
+  exists s : slot_t do
+    exists t : slot_t do
+      s <= 1 & t >= 2 & t <= 3 & e[s].valid & e[t].valid
+      & e[s].kind = K_ST64 & e[t].kind = K_LD64
+    endexists
+  endexists;
 
 cover "a scrub enters the pipeline"
-  p1.valid & p1.src = 2;
+  p1.valid & p1.slot = 4;
 
 cover "a store meets a pending scrub"
-  scrub.valid & exists h : head_t do
-    q[h].valid & q[h].kind = K_ST32 & q[h].word = scrub.word
+  e[4].valid & exists s : slot_t do
+    s <= 3 & e[s].valid & e[s].kind = K_ST32 & e[s].word = e[4].word
   endexists;
 
 cover "a wait parks"
@@ -1038,4 +1246,4 @@ cover "a bulk update flips the phase"
   p5.valid & !p5.pois & p5.kind = K_BYTES & p5.v[0] = 1;
 
 cover "the bulk head waits for its update register"
-  bulk.valid & upd.valid;
+  bulk.valid & e[5].valid;

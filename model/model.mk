@@ -2,7 +2,8 @@
 
 MODEL_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 MODEL_BUILD ?= build/model
+MODEL_JOBS ?= 4
 
 .PHONY: model
 model:
-	bash $(MODEL_DIR)/run.sh $(MODEL_BUILD)
+	MODEL_JOBS=$(MODEL_JOBS) bash $(MODEL_DIR)/run.sh $(MODEL_BUILD)

@@ -7,6 +7,11 @@ set -u
 model_dir=$(cd "$(dirname "$0")" && pwd)
 build=${1:-$model_dir/../build/model}
 limit=${MODEL_TIME_LIMIT:-300}
+jobs_max=${MODEL_JOBS:-4}
+if ! [[ $jobs_max =~ ^[1-4]$ ]]; then
+  echo "model: FAIL, MODEL_JOBS must be 1 to 4"
+  exit 1
+fi
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
@@ -42,16 +47,23 @@ EOF
 # Faults of the pipeline model, each applied to a copy of the model by sed on
 # the lines marked with its "fault:" comment: model, name, sed script, text
 # the run must report, extra rumur options. The model itself has no switch.
+# Each copy keeps only the start state of the mix that shows its failure, and
+# the copy that holds plain accesses by offers gives the remote head only the
+# CAS, so that the deadlock it shows is the load and atomic of one queue.
 faults=$(
   cat <<'EOF'
-imd_atomic_pipe|hold_no_offer|s/(exists s : src_t do o_touches(ooff\[s\], w) endexists)  -- fault:hold_offer/false/|atomic returned a value other than the serial order gives|
-imd_atomic_pipe|scrub_captured|s/res\[p.word\] := old\[p.word\];  -- fault:scrub_rmw/res[p.word] := p.cap;/;s/undefine scrub.cap;  -- fault:scrub_capture/scrub.cap := mem[w].val;/;s/undefine n1.cap;  -- fault:scrub_capture/n1.cap := scrub.cap;/|memory matches the serial order when the pipeline is idle|
+imd_atomic_pipe|hold_reads_offer|s/^  -- fault:hold_offer$/  if exists s : slot_t do op_offers(s, w) endexists then return true; endif;/;s/return .*-- fault:hold_offer$/return k = K_CAS \& w = 0;/;/^startstate "[fsb]/,/^end;/d|a request waits with nothing in flight and nothing granted|
+imd_atomic_pipe|no_grant_removal|s/return off\[s\].words\[w\] \& !granted_last(s, w);  -- fault:removal/return off[s].words[w];/;/^startstate "[hsb]/,/^end;/d|a word was granted twice|
+imd_atomic_pipe|late_bank_port|s/^\(  bp  *: .*\)-- fault:late_load$/\1\n  late : array [bank_t] of bp_t;\n  latop : pop_t;/;s/^    bp\[b\].valid := false;  -- fault:late_load$/&\n    undefine late[b];\n    late[b].valid := false;\n    clear_op(latop);/;s/bank_stage(bp, p1, n2);  -- fault:late_load/bank_stage(late, latop, n2);/;s/bp := nbp;  -- fault:late_load/late := bp; latop := p1; bp := nbp;/;s/^  -- fault:late_load$/  if p_touches(latop, w) then return true; endif;/;/^startstate "[fsb]/,/^end;/d|the write-back and a bank port drove one macro|
+imd_atomic_pipe|no_refusal|s/return p_on_bank(p1, b);  -- fault:refusal/return false;/;/^startstate "[fsb]/,/^end;/d|atomic returned a value other than the serial order gives|
+imd_atomic_pipe|second_before_first|s/if !complete(first) then  -- fault:first_complete/if exists x : word_t do offered(first, x) endexists then/;/^startstate "[fsb]/,/^end;/d|one source's accesses took effect out of program order|
+imd_atomic_pipe|scrub_captured|s/res\[p.word\] := old\[p.word\];  -- fault:scrub_rmw/res[p.word] := p.cap;/;s/undefine r.cap;  -- fault:scrub_capture/r.cap := mem[w].val;/;s/undefine n1.cap;  -- fault:scrub_capture/if slot = 4 then n1.cap := e[4].cap; endif;/;/^startstate "[fhb]/,/^end;/d|memory matches the serial order when the pipeline is idle|
 imd_atomic_pipe|reserve_from_execute|s/return p_touches(p4, b);  -- fault:reserve/return p_touches(p3, b);/;/^startstate "[fsb]/,/^end;/d|the write-back and a bank port drove one macro|
-imd_atomic_pipe|fp_wait_no_p1|s/return p1.valid .*-- fault:fp_wait/return false;/|atomic returned a value other than the serial order gives|
-imd_atomic_pipe|fp_wait_no_mask|s/nooff\[s\].mask\[t\] := true;  -- fault:fp_wait/nooff[s].mask[t] := false;/|atomic returned a value other than the serial order gives|
-imd_atomic_pipe|no_poison_forward|s/if src.pois then  -- fault:poison_forward/if false then/|poison differs from the serial order|
-imd_atomic_pipe|poison_whole_op|s/p.bad\[w\] := src.bad\[w\];  -- fault:poison_per_word/p.bad[w] := true;/|poison differs from the serial order|
-imd_atomic_pipe|wake_at_execute|s/wake_parked(p5.expwake);  -- fault:park_at_writeback/parked := 0;/;s/-- fault:wake_at_execute/if n4.kind != K_WAIT \& is_barrier(n4.kind) \& !n4.pois \& n4.v[0] = 1 then wake_parked(n4.expwake); endif;/|barrier update woke a different number of waits than the serial order|
+imd_atomic_pipe|fp_wait_no_p1|s/return p1.valid .*-- fault:fp_wait/return false;/;/^startstate "[hsb]/,/^end;/d|atomic returned a value other than the serial order gives|
+imd_atomic_pipe|fp_wait_no_mask|s/noff\[s\].mask\[src_of(t)\] := true;  -- fault:fp_wait/noff[s].mask[src_of(t)] := false;/;/^startstate "[hsb]/,/^end;/d|atomic returned a value other than the serial order gives|
+imd_atomic_pipe|no_poison_forward|s/if src.pois then  -- fault:poison_forward/if false then/;/^startstate "[hsb]/,/^end;/d|poison differs from the serial order|
+imd_atomic_pipe|poison_whole_op|s/p.bad\[w\] := src.bad\[w\];  -- fault:poison_per_word/p.bad[w] := true;/;/^startstate "[hsb]/,/^end;/d|poison differs from the serial order|
+imd_atomic_pipe|wake_at_execute|s/wake_parked(p5.expwake);  -- fault:park_at_writeback/parked := 0;/;s/-- fault:wake_at_execute/if n4.kind != K_WAIT \& is_barrier(n4.kind) \& !n4.pois \& n4.v[0] = 1 then wake_parked(n4.expwake); endif;/;/^startstate "[fhs]/,/^end;/d|barrier update woke a different number of waits than the serial order|
 EOF
 )
 
@@ -125,10 +137,11 @@ for name in imd_msg imd_atomic_pipe; do
 done
 wait
 
-# Check each rule by turning it off or applying its fault, two runs at a time
-echo "model: checking that each rule is needed"
+# Check each rule by turning it off or applying its fault, MODEL_JOBS runs at
+# a time
+echo "model: checking that each rule is needed, $jobs_max runs at a time"
 start_variant() {
-  while [ "$(jobs -rp | wc -l)" -ge 2 ]; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
     wait -n
   done
   rm -f "$build/$1.rc"
