@@ -93,7 +93,7 @@ Figures from `make ci` unless another target is named.
 | 64 KiB multicast copy to 15 SMs at 16 SMs, and to 3 SMs at 4 SMs | none stated | 31.21 and 31.39 B/cycle to each | `make test-top` (`copy_bandwidth`) |
 | Lines, branches, cover points, 4-SM top-level tests | 90%, 90%, all | 99.6%, 98.5%, 95 of 95 (72 tests) | `make coverage` |
 | Mutants | 30, at most 2 waived | 38 rows (30 drawn, 8 written for the design review's faults): 33 killed by their tests, M03, M12 and M14 proved equivalent by eqy, M05 and M09 waived | `make mutants` |
-| Message and bank pipeline models | no error | 569,179 and 591,539 states, no error, and each of 8 faulty copies of the pipeline model fails | `make model` |
+| Message and bank pipeline models | no error | 569,179 and 714,527 states, no error, and each of 12 faulty copies of the pipeline model fails | `make model` |
 | CI | half an hour | 484 passed, 0 failed, 14 min wall and 6,243 CPU-s with 8 jobs (not measured on 2 cores) | `make ci` |
 | Control outputs known after reset from X | every output | every unit, and the stitched 4-SM block, of an earlier RTL | `make xstart`, `make xstart-top` |
 | Stitched 4-SM block, glue buffered, node 0 with both routers, control and cluster barrier, worst setup at WC and hold at BC | no negative slack | −1,639.5 ps (transaction barriers to the target's warp head), +3.6 ps, of an earlier RTL | `make timing-block` |
@@ -159,4 +159,4 @@ Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI 
 - `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` have run only on an earlier RTL.
 - Dependent integer atomics on one word run at about one per 1.7 cycles, below the one per cycle the target document states (`make test-target`, `forwarding`).
 - The router (2 ports, depths 12 and 9) and scope unit (2 SMs, depth 10) proofs are bounded, because neither an unbounded proof nor a deeper check finished in minutes (`make formal`).
-- The pipeline model leaves out warp waves, lane sharing, merges, bulk data words, the response slots and the remote deficit (`make model`).
+- The pipeline model leaves out warp waves and the warp head's second candidate, lane sharing, merges, bulk data words, the response slots, the remote deficit and the ECC injection, and gives the scrub queue and the bulk update one slot each (`make model`).
