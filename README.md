@@ -140,6 +140,7 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast
 | Target: bank ports, scrub queue and error report, under the grant loop split | 11,819 | −501.0 | +56.6 | −72.1 | +36.3 | fails setup at both corners, from its grants | `make pnr-target_core` |
 | Atomic unit | 12,661 | +77.5 | +43.6 | +270.2 | +29.0 | pass | `make pnr-atomic` |
 | Transaction barriers | 9,497 | −1.8 | +27.9 | +70.2 | +30.4 | fails setup at WC, at its operation offer due by 7% | `make pnr-txbar` |
+| Multicast stage | 594 | +231.7 | +31.0 | +309.8 | +33.5 | pass | `make pnr-mcast` |
 | Response router | 24,741 | +217.4 | +24.9 | +295.6 | +23.8 | pass | `make pnr-rsp_router` |
 | Request agent: completion merge | 3,696 | −659.9 | +64.7 | −434.4 | +48.1 | fails setup at its part ports | `make pnr-req_done` |
 | Every other unit and target part | | | | | | not run on the present RTL and SDC | `make pnr` |
