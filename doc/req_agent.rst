@@ -213,124 +213,189 @@ unit. No part needs a wrapper. The agent instantiates the lane images
 and the gather stage beside the coalescer, because the coalescer with
 both is past 60,000 cells, and the lane check stays inside the
 coalescer's part. The agent's own logic (the issue skid register, the
-copy count, the in-flight counts and the reports to the scope unit)
-belongs to no part and is not laid out, as for the target.
+copy count and the reports to the scope unit) belongs to no part and is
+not laid out, as for the target.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 22 11 11 10 30
+   :widths: 16 24 12 10 38
 
    * - Part
      - Module
-     - Cells, 4 SMs
      - Cells, 16 SMs
      - Slack (ps)
      - Worst setup path at 16 SMs
    * - ``req_coalesce``
      - ``imd_req_coalesce`` with ``imd_req_check``
-     - 50,816
-     - 50,940
-     - −753.4
-     - ``issue_beat_i`` to ``own_accept_o``
+     - 51,240
+     - +213.3
+     - working buffer register to ``select_addr_o`` (``select`` split)
    * - ``req_image``
      - ``imd_req_image``
      - 36,384
-     - 36,384
-     - +35.7
-     - read buffer register to ``read_image_o``
+     - +204.4
+     - read buffer register to ``read_image_o`` (``image_read`` split)
    * - ``req_gather``
      - ``imd_req_gather``
      - 28,062
-     - 28,062
-     - −607.6
-     - flit register to ``flit_o``
+     - +192.8
+     - flit register to ``note_o`` (``note`` split)
    * - ``req_reassemble``
      - ``imd_req_reassemble`` with its queues and ``imd_req_assembly``
-     - 56,386
-     - 56,386
-     - −505.5
-     - ``side_done_valid_i`` to ``side_done_ready_o``
+     - 56,769
+     - +215.6
+     - ``wrsp_ready_i`` to ``side_done_ready_o`` (``merge_ready``
+       split)
    * - ``req_tracker``
      - ``imd_req_tracker``
-     - 8,524
-     - 8,524
-     - −618.8
-     - ``rsp_flit_i`` to ``posted_err_next_o``
+     - 8,134
+     - +198.4
+     - free tracker search to ``alloc_ready_o`` (``tracker_count``
+       split)
    * - ``req_send``
      - ``imd_req_send``
-     - 12,618
-     - 12,618
-     - −455.6
-     - ``push_dest_i`` to ``sent_o``
+     - 12,318
+     - +210.9
+     - room register to ``room_o`` (``room`` split)
    * - ``req_done``
      - ``imd_req_done``
-     - 3,696
-     - 3,696
-     - −617.9
-     - ``done_valid_i`` to ``merged_o``
+     - 3,702
+     - +200.4
+     - ``done_valid_i`` to ``merged_o`` (``merge`` split)
 
-The cells at 4 SMs come from ``make pnr-synth-<part>``, and the cells and
-slack at 16 SMs from ``make synth-<part>``, timed at the slow corner
-before placement. Cells exclude the 11 RAM macros of the reassembler.
-``make pnr-synth-req_agent`` maps the whole agent at 4 SMs to 205,660
-cells, of which the agent's own logic holds 7,561. Before the parts were
-kept it mapped to 193,546, and the difference comes from the kept
-hierarchy, across which synthesis does not optimize.
+The cells and slack come from ``make synth-<part>`` on the default build,
+timed at the slow corner before placement with the splits of `Part
+boundaries`_. Cells exclude the 11 RAM macros of the reassembler.
 
 Part boundaries
 ---------------
 
-Only the lane images meet the unit boundary rule of ``syn/imd.sdc``.
-They select the buffer they read with their own copy of the gather
-stage's buffer register, which loads the coalescer's working buffer in
-every cycle as the gather stage's register does, so their outputs come
-from flops through one multiplexer. The reassembler registers its
-load-completion report to the scope unit itself, which the agent used to
-do. The other parts miss the rule on the outputs below.
+The parts hand each other the selected flit, its tracker and lane data,
+and the merged completions within one cycle. Every such handshake has a
+named split in ``syn/imd.sdc``. The driving part must have the signal by
+the split's ready time, and the reading part receives it a tenth of the
+period (187.5 ps) later, which is left for the wires and the clock skew
+between the two parts. The ready times were set from the logic measured
+on both sides at 16 SMs, with at least 190 ps of slack left to each side.
+The agent's own ports keep the general rule.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 46 36
+   :widths: 16 10 18 26 30
 
-   * - Part
-     - Outputs later than 20% of the period
-     - Of those, reached from an input
-   * - ``req_coalesce``
-     - every output but ``side_valid_o``, ``side_cmd_o`` and
-       ``image_write_buf_o``
-     - ``issue_ready_o``, ``own_accept_o``, ``own_pending_o``,
-       ``idle_o``, ``alloc_o``, ``select_o``, ``walk_valid_o``,
-       ``ctx_valid_o``, ``local_err_valid_o`` and the three image write
-       outputs
-   * - ``req_gather``
+   * - Split
+     - Ready (% of period)
+     - Driving part
+     - Reading parts
+     - Signals
+   * - ``select``
+     - 61
+     - ``req_coalesce``
+     - ``req_gather``, ``req_image``, ``req_tracker``,
+       ``req_reassemble``
+     - Selected lanes and header, tracker allocation, walk entry and
+       context fields
+   * - ``context``
+     - 48
+     - ``req_coalesce``
+     - ``req_reassemble``
+     - ``ctx_valid_o``
+   * - ``image_write``
+     - 63.5
+     - ``req_coalesce``
+     - ``req_image``
+     - Lane image write, from the issue port in the same cycle
+   * - ``image_read``
+     - 29
+     - ``req_image``
+     - ``req_gather``
+     - ``read_image_o``
+   * - ``flit``
+     - 66
+     - ``req_gather``
+     - ``req_send``
      - ``flit_o``
-     - ``flit_o`` (from ``image_i``)
-   * - ``req_reassemble``
-     - ``side_done_ready_o``, ``free_o``
-     - ``side_done_ready_o``
-   * - ``req_tracker``
-     - ``posted_err_next_o``, ``query_responded_o``
-     - both
-   * - ``req_send``
-     - ``sent_o``, ``sent_write_o``, ``sent_dest_o``, ``sent_flit_o``,
-       ``head_own_o``, ``head_dest_o``, ``drained_o``
-     - all but ``drained_o``
-   * - ``req_done``
-     - ``merged_valid_o``, ``merged_o``, ``pushed_o``
-     - all three
+   * - ``note``
+     - 24
+     - ``req_gather``
+     - ``req_tracker``
+     - ``note_o``
+   * - ``tag``
+     - 25
+     - ``req_tracker``
+     - ``req_gather``, ``req_reassemble``
+     - ``alloc_tag_o``
+   * - ``tracker_count``
+     - 35
+     - ``req_tracker``
+     - ``req_coalesce``
+     - ``alloc_ready_o``
+   * - ``context_room``
+     - 27
+     - ``req_reassemble``
+     - ``req_coalesce``
+     - ``ctx_room_o``
+   * - ``free``
+     - 33
+     - ``req_reassemble``
+     - ``req_tracker``
+     - ``free_o``, ``free_tag_o``
+   * - ``room``
+     - 16
+     - ``req_send``
+     - ``req_coalesce``
+     - ``room_o``
+   * - ``drained``
+     - 31
+     - ``req_send``
+     - ``req_coalesce``
+     - ``drained_o``
+   * - ``merge_valid``
+     - 48
+     - ``req_done``
+     - ``req_reassemble``
+     - ``merged_valid_o``, from the completion ports
+   * - ``merge``
+     - 63
+     - ``req_done``
+     - ``req_reassemble``
+     - ``merged_o``, from the completion ports
+   * - ``merge_ready``
+     - 54
+     - ``req_reassemble``
+     - ``req_done``
+     - ``side_done_ready_o``, from ``wrsp_ready_i``
 
-These outputs carry the agent's handshakes between its parts within one
-cycle: the coalescer's selection into the gather stage, the tracker and
-the reassembler, the flit that passes an empty injection queue, the
-tracker query and the completion that bypasses an empty queue. Each
-needs a register, and with it a cycle on the load or completion path,
-before its part meets the rule. Inside every part the worst path from
-register to register has at least +919 ps (the coalescer). The ports
-were listed with an OpenSTA query of the netlists of ``make
-synth-<part>``, for outputs with negative slack and for paths from any
-input to any output, and no make target writes that list.
+No split covers a path that leaves a part and returns into it in the
+same cycle. Three handshakes formed such a loop, and each was changed
+without adding a cycle to any request:
 
-Only the completion merge has been laid out. ``make pnr-req_done``
-routes every net with no DRC violation and fails on setup slack alone,
-−659.9 ps at WC, on the path from ``done_valid_i`` to ``merged_o``. The
-other parts have not been laid out (``make pnr-<part>``).
+* The coalescer reads back how many trackers are ready and how many
+  context entries are free. The tracker gives the number of trackers
+  ready in the next cycle before that cycle's allocation (0 to 2), and
+  the reassembler the free context entries (0 to 2). The coalescer
+  registers both and subtracts its own allocation and push of the last
+  cycle, so every tracker and every context entry can still be used.
+* The reassembler used to send the walk head's tag to the tracker and
+  wait for its responded flag. The tracker now drives all its responded
+  flags from registers, and the reassembler selects the head's flag
+  itself.
+* The reassembler's ready to the completion merge no longer depends on
+  the merge's valid. The load walker gives way only to a completion that
+  has waited since the previous cycle, so a completion that arrives in a
+  cycle in which a load response is ready to leave waits one cycle.
+
+Outputs that only the agent's own logic reads come straight from
+registers. The coalescer loads its issue ready from the next state of
+its buffers, and every part registers its idle flag. The lane failure
+register moved from the agent into the coalescer, and the injected-write
+report and the counts of requests in flight moved into the send stage,
+so neither part has a path from an input to an output. The agent forms
+``own_hold_o`` and ``idle_o`` as the OR and the AND of such registers,
+and ``posted_fail_o`` and its status from the tracker's and the
+coalescer's failure registers, with the cycle timing given in
+`Boundary`_.
+
+The uncontended 128-byte load takes 28 cycles at 2, 4, 8 and 16 SMs
+(``make test-top``, ``latency``). The parts have not been laid out with these splits
+(``make pnr-<part>``).

@@ -72,11 +72,9 @@ module imd_req_agent
 
   localparam int unsigned Buffers = 2;
   localparam int unsigned InjectDepth = 4;
-  localparam int unsigned InjectCountW = $clog2(InjectDepth + 1);
-  localparam int unsigned FlightW = $clog2(MaxTrackers + 1);
 
   // Coalescer and gather stage to tracker
-  logic                                             alloc_valid;
+  logic        [           1:0]                     alloc_ready;
   logic        [      TagW-1:0]                     alloc_tag;
   logic                                             alloc;
   logic                                             alloc_posted;
@@ -117,7 +115,7 @@ module imd_req_agent
 
   // Coalescer to reassembly
   logic                                             ctx_valid;
-  logic                                             ctx_ready;
+  logic        [           1:0]                     ctx_room;
   op_e                                              ctx_op;
   logic        [     WarpW-1:0]                     ctx_warp;
   logic        [           2:0]                     ctx_size;
@@ -130,17 +128,19 @@ module imd_req_agent
   logic                                             walk_last;
 
   // Errors and state
-  logic                                             local_err_valid;
-  logic                                             local_err_ready;
-  status_e                                          local_err_status;
+  logic                                             local_fail;
+  status_e                                          local_fail_status;
+  logic                                             local_err_pending;
   logic        [   OffsetW-1:0]                     local_err_offset;
   logic                                             posted_err;
-  logic                                             posted_err_next;
+  status_e                                          posted_err_status;
   logic        [       SmW-1:0]                     posted_err_source;
   logic        [   OffsetW-1:0]                     posted_err_offset;
-  logic                                             own_pending;
-  logic                                             own_accept;
+  logic                                             own_hold;
+  logic                                             own_inside;
+  logic                                             own_inside_q;
   logic                                             coalesce_idle;
+  logic                                             send_idle;
   logic                                             tracker_idle;
   logic                                             reassemble_idle;
 
@@ -165,8 +165,6 @@ module imd_req_agent
   logic                                             done_idle;
 
   // Reassembly to tracker
-  logic        [      TagW-1:0]                     query_tag;
-  logic                                             query_responded;
   logic                                             free;
   logic        [      TagW-1:0]                     free_tag;
 
@@ -174,62 +172,62 @@ module imd_req_agent
       .Cfg         (Cfg),
       .issue_beat_t(issue_beat_t)
   ) u_coalesce (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .node_id_i         (node_id_i),
-      .node_cfg_i        (node_cfg_i),
-      .enable_i          (enable_q),
-      .issue_valid_i     (coalesce_valid),
-      .issue_ready_o     (coalesce_ready),
-      .issue_beat_i      (beat),
-      .alloc_valid_i     (alloc_valid),
-      .alloc_o           (alloc),
-      .alloc_posted_o    (alloc_posted),
-      .alloc_write_o     (alloc_write),
-      .flit_room_i       (flit_room),
-      .drained_i         (drained),
-      .select_o          (select),
-      .select_buf_o      (select_buf),
-      .select_lanes_o    (select_lanes),
-      .select_last_o     (select_last),
-      .select_own_o      (select_own),
-      .select_addr_o     (select_addr),
-      .select_dest_o     (select_dest),
-      .select_cmd_o      (select_cmd),
-      .select_size_o     (select_size),
-      .select_offset_o   (select_offset),
-      .gather_valid_i    (flit_valid),
-      .gather_own_i      (flit_own),
-      .gather_buf_i      (gather_buf),
-      .gather_last_i     (gather_last),
-      .gather_lanes_i    (gather_lanes),
-      .gather_sector_i   (gather_sector),
-      .image_write_o     (image_write),
-      .image_write_buf_o (image_write_buf),
-      .image_positions_o (image_positions),
-      .image_data_o      (image_data),
-      .ctx_valid_o       (ctx_valid),
-      .ctx_ready_i       (ctx_ready),
-      .ctx_op_o          (ctx_op),
-      .ctx_warp_o        (ctx_warp),
-      .ctx_size_o        (ctx_size),
-      .ctx_last_beat_o   (ctx_last_beat),
-      .ctx_has_flits_o   (ctx_has_flits),
-      .ctx_lane_status_o (ctx_lane_status),
-      .ctx_lane_offset_o (ctx_lane_offset),
-      .walk_valid_o      (walk_valid),
-      .walk_lanes_o      (walk_lanes),
-      .walk_last_o       (walk_last),
-      .side_valid_o      (side_valid),
-      .side_ready_i      (side_ready),
-      .side_cmd_o        (side_cmd_o),
-      .local_err_valid_o (local_err_valid),
-      .local_err_ready_i (local_err_ready),
-      .local_err_status_o(local_err_status),
-      .local_err_offset_o(local_err_offset),
-      .own_pending_o     (own_pending),
-      .own_accept_o      (own_accept),
-      .idle_o            (coalesce_idle)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .node_id_i          (node_id_i),
+      .node_cfg_i         (node_cfg_i),
+      .enable_i           (enable_i),
+      .issue_valid_i      (coalesce_valid),
+      .issue_ready_o      (coalesce_ready),
+      .issue_beat_i       (beat),
+      .alloc_ready_i      (alloc_ready),
+      .alloc_o            (alloc),
+      .alloc_posted_o     (alloc_posted),
+      .alloc_write_o      (alloc_write),
+      .flit_room_i        (flit_room),
+      .drained_i          (drained),
+      .select_o           (select),
+      .select_buf_o       (select_buf),
+      .select_lanes_o     (select_lanes),
+      .select_last_o      (select_last),
+      .select_own_o       (select_own),
+      .select_addr_o      (select_addr),
+      .select_dest_o      (select_dest),
+      .select_cmd_o       (select_cmd),
+      .select_size_o      (select_size),
+      .select_offset_o    (select_offset),
+      .gather_valid_i     (flit_valid),
+      .gather_own_i       (flit_own),
+      .gather_buf_i       (gather_buf),
+      .gather_last_i      (gather_last),
+      .gather_lanes_i     (gather_lanes),
+      .gather_sector_i    (gather_sector),
+      .image_write_o      (image_write),
+      .image_write_buf_o  (image_write_buf),
+      .image_positions_o  (image_positions),
+      .image_data_o       (image_data),
+      .ctx_valid_o        (ctx_valid),
+      .ctx_room_i         (ctx_room),
+      .ctx_op_o           (ctx_op),
+      .ctx_warp_o         (ctx_warp),
+      .ctx_size_o         (ctx_size),
+      .ctx_last_beat_o    (ctx_last_beat),
+      .ctx_has_flits_o    (ctx_has_flits),
+      .ctx_lane_status_o  (ctx_lane_status),
+      .ctx_lane_offset_o  (ctx_lane_offset),
+      .walk_valid_o       (walk_valid),
+      .walk_lanes_o       (walk_lanes),
+      .walk_last_o        (walk_last),
+      .side_valid_o       (side_valid),
+      .side_ready_i       (side_ready),
+      .side_cmd_o         (side_cmd_o),
+      .posted_err_i       (posted_err),
+      .local_fail_o       (local_fail),
+      .local_fail_status_o(local_fail_status),
+      .local_err_pending_o(local_err_pending),
+      .local_err_offset_o (local_err_offset),
+      .own_hold_o         (own_hold),
+      .idle_o             (coalesce_idle)
   );
 
   // Hold the lane data of both staging buffers
@@ -282,13 +280,16 @@ module imd_req_agent
       .note_offset_o  (note_offset)
   );
 
+  // Responded flags, read by the reassembler's walk
+  logic [MaxTrackers-1:0] responded;
+
   imd_req_tracker #(
       .Cfg       (Cfg),
       .rsp_flit_t(rsp_flit_t)
   ) u_tracker (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .alloc_valid_o       (alloc_valid),
+      .alloc_ready_o       (alloc_ready),
       .alloc_tag_o         (alloc_tag),
       .alloc_i             (alloc),
       .alloc_posted_i      (alloc_posted),
@@ -298,15 +299,14 @@ module imd_req_agent
       .note_offset_i       (note_offset),
       .rsp_valid_i         (rsp_valid_i),
       .rsp_flit_i          (rsp_flit_i),
-      .query_tag_i         (query_tag),
-      .query_responded_o   (query_responded),
+      .responded_o         (responded),
       .free_i              (free),
       .free_tag_i          (free_tag),
       .write_acked_o       (write_acked_o),
       .write_acked_source_o(write_acked_source_o),
       .write_acked_epoch_o (write_acked_epoch_o),
       .posted_err_o        (posted_err),
-      .posted_err_next_o   (posted_err_next),
+      .posted_err_status_o (posted_err_status),
       .posted_err_source_o (posted_err_source),
       .posted_err_offset_o (posted_err_offset),
       .busy_o              (tracker_busy_o),
@@ -322,7 +322,7 @@ module imd_req_agent
       .clk              (clk),
       .rst_n            (rst_n),
       .ctx_valid_i      (ctx_valid),
-      .ctx_ready_o      (ctx_ready),
+      .ctx_room_o       (ctx_room),
       .ctx_op_i         (ctx_op),
       .ctx_warp_i       (ctx_warp),
       .ctx_size_i       (ctx_size),
@@ -336,8 +336,7 @@ module imd_req_agent
       .walk_last_i      (walk_last),
       .rsp_valid_i      (rsp_valid_i),
       .rsp_flit_i       (rsp_flit_i),
-      .query_tag_o      (query_tag),
-      .query_responded_i(query_responded),
+      .responded_i      (responded),
       .free_o           (free),
       .free_tag_o       (free_tag),
       .side_done_valid_i(done_valid),
@@ -362,7 +361,6 @@ module imd_req_agent
       .merged_valid_o(done_valid),
       .merged_ready_i(done_ready),
       .merged_o      (done),
-      .pushed_o      (done_pushed),
       .idle_o        (done_idle)
   );
 
@@ -437,144 +435,67 @@ module imd_req_agent
   end
 
   // Send flits in program order to the link and the local queue
-  logic                         sent;
-  logic                         sent_write;
-  logic      [         SmW-1:0] sent_dest;
-  req_flit_t                    sent_flit;
-  logic      [InjectCountW-1:0] queued;
-  logic                         own_inside;
-  logic                         head_own;
-  logic      [         SmW-1:0] head_dest;
-
   imd_req_send #(
       .req_flit_t(req_flit_t),
+      .rsp_flit_t(rsp_flit_t),
       .Depth     (InjectDepth)
   ) u_send (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .push_valid_i  (flit_valid),
-      .push_own_i    (flit_own),
-      .push_write_i  (flit_write),
-      .push_dest_i   (flit_dest),
-      .push_flit_i   (flit),
-      .queued_o      (queued),
-      .drained_o     (drained),
-      .own_inside_o  (own_inside),
-      .head_own_o    (head_own),
-      .head_dest_o   (head_dest),
-      .hold_dest_i   (hold_dest_i),
-      .bulk_valid_i  (bulk_valid_i),
-      .bulk_ready_o  (bulk_ready_o),
-      .bulk_flit_i   (bulk_flit_i),
-      .link_valid_o  (link_valid_o),
-      .link_channel_o(link_channel_o),
-      .link_flit_o   (link_flit_o),
-      .link_credit_i (link_credit_i),
-      .own_valid_o   (own_valid_o),
-      .own_ready_i   (own_ready_i),
-      .own_flit_o    (own_flit_o),
-      .sent_o        (sent),
-      .sent_write_o  (sent_write),
-      .sent_dest_o   (sent_dest),
-      .sent_flit_o   (sent_flit)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .push_valid_i      (flit_valid),
+      .push_own_i        (flit_own),
+      .push_write_i      (flit_write),
+      .push_dest_i       (flit_dest),
+      .push_flit_i       (flit),
+      .room_o            (flit_room),
+      .drained_o         (drained),
+      .idle_o            (send_idle),
+      .own_inside_o      (own_inside),
+      .hold_dest_i       (hold_dest_i),
+      .bulk_valid_i      (bulk_valid_i),
+      .bulk_ready_o      (bulk_ready_o),
+      .bulk_flit_i       (bulk_flit_i),
+      .link_valid_o      (link_valid_o),
+      .link_channel_o    (link_channel_o),
+      .link_flit_o       (link_flit_o),
+      .link_credit_i     (link_credit_i),
+      .own_valid_o       (own_valid_o),
+      .own_ready_i       (own_ready_i),
+      .own_flit_o        (own_flit_o),
+      .rsp_valid_i       (rsp_valid_i),
+      .rsp_flit_i        (rsp_flit_i),
+      .write_sent_o      (write_sent_o),
+      .write_sent_dest_o (write_sent_dest_o),
+      .write_sent_epoch_o(write_sent_epoch_o),
+      .busy_dest_o       (busy_dest_o)
   );
 
-  // Keep the whole sent flit for the node's checks, which read it by hierarchy
-  logic unused_sent;
-  assign unused_sent = ^sent_flit;
-
-  // Leave room for the flit in the gather register and one more
-  assign flit_room   = (queued <= InjectCountW'(InjectDepth - 2));
-
-  // Register the local port hold. It rises only when a command beat with own-rank lanes is
-  // accepted, so that beat sets it at once, and it falls one cycle late.
+  // Hold the local port from the coalescer's register and the own-rank flits still in the send
+  // stage. Both terms come from registers, one cycle after the events that set them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_hold_o <= 1'b0;
+      own_inside_q <= 1'b0;
     end else begin
-      own_hold_o <= own_pending || own_inside || own_accept;
+      own_inside_q <= own_inside;
     end
   end
 
-  // Report injected writes
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_sent_o       <= 1'b0;
-      write_sent_dest_o  <= '0;
-      write_sent_epoch_o <= 1'b0;
-    end else begin
-      write_sent_o       <= sent && sent_write;
-      write_sent_dest_o  <= sent_dest;
-      write_sent_epoch_o <= sent_flit.epoch;
-    end
-  end
+  assign own_hold_o = own_hold || own_inside_q;
 
   // Report loads and atomics to the scope unit as they start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_start_o <= 1'b0;
     end else begin
-      read_start_o <= ctx_valid && ctx_ready;
+      read_start_o <= ctx_valid;
     end
   end
 
-  // Count requests in flight per destination, from sending to response
-  logic [MaxSms-1:0][FlightW-1:0] in_flight;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_flight   <= '0;
-      busy_dest_o <= '0;
-    end else begin
-      for (int dest = 0; dest < MaxSms; dest++) begin
-        logic going;
-        logic answered;
-        going = sent && (sent_dest == SmW'(dest));
-        answered = rsp_valid_i && (rsp_flit_i.kind != RspBulkAck) &&
-            (rsp_flit_i.source == SmW'(dest));
-        in_flight[dest] <= in_flight[dest] + FlightW'(going) - FlightW'(answered);
-        busy_dest_o[dest] <= (in_flight[dest] != '0) || going ||
-            (head_own && (head_dest == SmW'(dest)));
-      end
-    end
-  end
-
-  // Hold a lane failure until the error port is free, so the coalescer sees a registered ready
-  logic               local_err_pending;
-  logic [OffsetW-1:0] local_err_pending_offset;
-  logic               local_err_take;
-
-  assign local_err_ready = !local_err_pending;
-  assign local_err_take  = local_err_valid && local_err_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      local_err_pending        <= 1'b0;
-      local_err_pending_offset <= '0;
-    end else if (local_err_take) begin
-      local_err_pending        <= 1'b1;
-      local_err_pending_offset <= local_err_offset;
-    end else if (!posted_err) begin
-      local_err_pending <= 1'b0;
-    end
-  end
-
-  // Give the scope unit the status of each posted failure, acknowledgments first, in the cycle
-  // the acknowledgment is counted. A lane failure reaches it one cycle after the coalescer starts
-  // the instruction, which is ahead of any later fence.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      posted_fail_o        <= 1'b0;
-      posted_fail_status_o <= StOk;
-    end else begin
-      posted_fail_o <= posted_err_next || local_err_take;
-      if (posted_err_next) begin
-        posted_fail_status_o <= rsp_flit_i.status;
-      end else if (local_err_take) begin
-        posted_fail_status_o <= local_err_status;
-      end
-    end
-  end
+  // Give the scope unit the status of each posted failure in the cycle its acknowledgment is
+  // counted, acknowledgments first. A lane failure reaches it one cycle after the coalescer
+  // starts the instruction, which is ahead of any later fence.
+  assign posted_fail_o = posted_err || local_fail;
+  assign posted_fail_status_o = posted_err ? posted_err_status : local_fail_status;
 
   // Report posted-write errors, acknowledgments ahead of lane failures
   always_ff @(posedge clk or negedge rst_n) begin
@@ -591,31 +512,41 @@ module imd_req_agent
         err_o.valid  <= 1'b1;
         err_o.kind   <= ErrPosted;
         err_o.source <= node_id_i;
-        err_o.offset <= local_err_pending_offset;
+        err_o.offset <= local_err_offset;
       end
     end
   end
 
   // Register idle. Work arrives only through the issue port and the completion queues, so a beat
-  // or completion taken in this cycle clears it at once.
-  logic idle_now;
+  // or completion taken in this cycle clears it at once. Each part registers its own term, so
+  // the flag is the AND of registers loaded in the same cycle.
+  logic idle_rest_q;
 
-  assign idle_now = coalesce_idle && drained && tracker_idle && reassemble_idle && done_idle &&
-      !local_err_pending && !skid_valid_q;
+  assign done_pushed = (side_done_valid_i & side_done_ready_o) != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idle_o <= 1'b0;
+      idle_rest_q <= 1'b0;
     end else begin
-      idle_o <= idle_now && !issue_take && !done_pushed;
+      idle_rest_q <= !flit_valid && !local_err_pending && !skid_valid_q && !issue_take &&
+          !done_pushed;
     end
   end
 
+  assign idle_o = idle_rest_q && coalesce_idle && send_idle && tracker_idle && reassemble_idle &&
+      done_idle;
+
 `ifndef SYNTHESIS
-  in_flight_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rsp_valid_i && (rsp_flit_i.kind != RspBulkAck) |->
-                   in_flight[rsp_flit_i.source] != '0);
+  // Show the flit leaving the send queue to the node's checks, which read it by hierarchy
+  logic      sent;
+  req_flit_t sent_flit;
+
+  logic      unused_sent;
+
+  assign sent = u_send.take;
+  assign sent_flit = u_send.head.flit;
+  assign unused_sent = ^sent_flit;
+
   rsp_names_this_node_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rsp_valid_i && rsp_flit_i.kind != RspBulkAck |-> rsp_flit_i.dest == node_id_i);

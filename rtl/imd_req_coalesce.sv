@@ -18,7 +18,7 @@ module imd_req_coalesce
     output logic                                             issue_ready_o,
     input  issue_beat_t                                      issue_beat_i,
     // Tracker allocation
-    input  logic                                             alloc_valid_i,
+    input  logic        [           1:0]                     alloc_ready_i,
     output logic                                             alloc_o,
     output logic                                             alloc_posted_o,
     output logic                                             alloc_write_o,
@@ -49,7 +49,7 @@ module imd_req_coalesce
     output logic        [     Lanes-1:0][LaneBytes-1:0][7:0] image_data_o,
     // Completion context of a load or atomic instruction
     output logic                                             ctx_valid_o,
-    input  logic                                             ctx_ready_i,
+    input  logic        [           1:0]                     ctx_room_i,
     output op_e                                              ctx_op_o,
     output logic        [     WarpW-1:0]                     ctx_warp_o,
     output logic        [           2:0]                     ctx_size_o,
@@ -66,12 +66,12 @@ module imd_req_coalesce
     input  logic                                             side_ready_i,
     output issue_cmd_t                                       side_cmd_o,
     // Lane failures of posted instructions
-    output logic                                             local_err_valid_o,
-    input  logic                                             local_err_ready_i,
-    output status_e                                          local_err_status_o,
+    input  logic                                             posted_err_i,
+    output logic                                             local_fail_o,
+    output status_e                                          local_fail_status_o,
+    output logic                                             local_err_pending_o,
     output logic        [   OffsetW-1:0]                     local_err_offset_o,
-    output logic                                             own_pending_o,
-    output logic                                             own_accept_o,
+    output logic                                             own_hold_o,
     output logic                                             idle_o
 );
 
@@ -107,6 +107,7 @@ module imd_req_coalesce
   logic       [Buffers-1:0][Lanes-1:0]            buf_rem;
   logic       [Buffers-1:0][Lanes-1:0]            buf_residual;
 
+  logic                                           enable;
   logic                                           fill;
   logic                                           side_q_valid;
   logic                                           filling;
@@ -120,6 +121,7 @@ module imd_req_coalesce
   // ---------------------------------------------------------------------------
 
   issue_cmd_t                                     in_cmd;
+  logic                                           issue_ready;
   logic                                           accept;
   logic                                           command_beat;
   logic                                           data_beat;
@@ -131,8 +133,8 @@ module imd_req_coalesce
   logic       [  Lanes-1:0][AddrW-1:0]            in_addr;
 
   assign in_cmd = issue_beat_i.cmd;
-  assign issue_ready_o = enable_i && (filling || !buf_busy[fill]);
-  assign accept = issue_valid_i && issue_ready_o;
+  assign issue_ready = enable && (filling || !buf_busy[fill]);
+  assign accept = issue_valid_i && issue_ready;
   assign command_beat = accept && !filling;
   assign data_beat = accept && filling;
   assign data_index = buf_beats[fill][1:0];
@@ -166,8 +168,10 @@ module imd_req_coalesce
   // Mark the ranks that map to this node
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      enable   <= 1'b0;
       own_rank <= '0;
     end else begin
+      enable <= enable_i;
       for (int rank = 0; rank < MaxSms; rank++) begin
         own_rank[rank] <= (node_cfg_i.rank_map[rank] == node_id_i) &&
             ((RankW + 1)'(rank) < node_cfg_i.size);
@@ -254,6 +258,35 @@ module imd_req_coalesce
   logic                   fire_flit;
   logic                   fire_none;
   logic                   fire_side;
+  logic                   alloc_available;
+  logic                   ctx_ready;
+  logic                   local_err_valid;
+  logic                   local_err_take;
+
+  // Keep the tracker and context counts of the other parts in registers here, less this part's
+  // own allocation and push of the last cycle. Selection then starts from registers of this part
+  // alone, and no path returns into the tracker or the reassembler in one cycle.
+  logic       [      1:0] alloc_ready_q;
+  logic                   alloc_q;
+  logic       [      1:0] ctx_room_q;
+  logic                   ctx_push_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ready_q <= '0;
+      alloc_q       <= 1'b0;
+      ctx_room_q    <= '0;
+      ctx_push_q    <= 1'b0;
+    end else begin
+      alloc_ready_q <= alloc_ready_i;
+      alloc_q       <= alloc_o;
+      ctx_room_q    <= ctx_room_i;
+      ctx_push_q    <= ctx_valid_o;
+    end
+  end
+
+  assign alloc_available = (alloc_ready_q > 2'(alloc_q));
+  assign ctx_ready = (ctx_room_q > 2'(ctx_push_q));
 
   assign work_cmd = buf_cmd[work];
   assign work_ready = buf_busy[work] && buf_full[work] && buf_setup[work] && !buf_selected[work]
@@ -326,9 +359,9 @@ module imd_req_coalesce
     posted_fail = buf_posted_fail[work];
   end
 
-  assign resources = !flit_now || (alloc_valid_i && flit_room_i);
+  assign resources = !flit_now || (alloc_available && flit_room_i);
   assign start_ok = buf_started[work] ||
-      ((!work_needs_ctx || ctx_ready_i) && (!posted_fail || local_err_ready_i));
+      ((!work_needs_ctx || ctx_ready) && (!posted_fail || !local_err_pending_o));
   assign step = work_ready && work_memory && has_work && resources && start_ok;
   assign fire_flit = step && flit_now;
   assign fire_none = work_ready && !work_side && !has_work && start_ok;
@@ -340,7 +373,7 @@ module imd_req_coalesce
   assign alloc_write_o = work_posted || work_atomic;
 
   // Describe the instruction for reassembly
-  assign ctx_valid_o = work_ready && work_needs_ctx && !buf_started[work] && resources;
+  assign ctx_valid_o = work_ready && work_needs_ctx && !buf_started[work] && resources && ctx_ready;
   assign ctx_op_o = work_cmd.op;
   assign ctx_warp_o = work_cmd.warp;
   assign ctx_size_o = buf_size[work];
@@ -363,10 +396,28 @@ module imd_req_coalesce
   assign walk_lanes_o = join_lanes;
   assign walk_last_o = last_flit;
 
-  // Report that lane once, at the first flit
-  assign local_err_valid_o = work_ready && posted_fail && !buf_started[work] && resources;
-  assign local_err_status_o = buf_fail_status[work];
-  assign local_err_offset_o = buf_fail_offset[work];
+  // Report that lane once, at the first flit. The error report takes failed acknowledgments
+  // first, so the lane failure is held until none is reported.
+  assign local_err_valid = work_ready && posted_fail && !buf_started[work] && resources;
+  assign local_err_take = local_err_valid && !local_err_pending_o;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_err_pending_o <= 1'b0;
+      local_err_offset_o  <= '0;
+      local_fail_o        <= 1'b0;
+      local_fail_status_o <= StOk;
+    end else begin
+      local_fail_o <= local_err_take;
+      if (local_err_take) begin
+        local_err_pending_o <= 1'b1;
+        local_err_offset_o  <= buf_fail_offset[work];
+        local_fail_status_o <= buf_fail_status[work];
+      end else if (!posted_err_i) begin
+        local_err_pending_o <= 1'b0;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Flit gather
@@ -568,14 +619,59 @@ module imd_req_coalesce
   logic unused_launch;
   assign unused_launch = ^{node_cfg_i.live, node_cfg_i.rank, node_cfg_i.warps, node_cfg_i.cluster};
 
-  assign own_pending_o = (buf_own != '0) || (gather_valid_i && gather_own_i);
-  assign own_accept_o = command_beat && in_own;
-  assign idle_o = (buf_busy == '0) && !gather_valid_i && !side_q_valid;
+  // Register the local port hold. It rises in the cycle after a command beat with own-rank lanes
+  // is accepted, and the send stage adds the flits it still holds.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_hold_o <= 1'b0;
+    end else begin
+      own_hold_o <= (buf_own != '0) || (gather_valid_i && gather_own_i) || (command_beat && in_own);
+    end
+  end
+
+  // Load the issue port's ready from the next state of the buffers, so that the agent's skid
+  // register sees it straight from a flop of its own
+  logic               filling_next;
+  logic               fill_next;
+  logic [Buffers-1:0] busy_next;
+
+  always_comb begin
+    filling_next = filling;
+    fill_next = fill;
+    if (accept && issue_beat_i.last) begin
+      filling_next = 1'b0;
+      fill_next = !fill;
+    end else if (command_beat) begin
+      filling_next = 1'b1;
+    end
+    busy_next = buf_busy;
+    if (command_beat) begin
+      busy_next[fill] = 1'b1;
+    end
+    busy_next = busy_next & ~release_buf;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_ready_o <= 1'b0;
+    end else begin
+      issue_ready_o <= enable_i && (filling_next || !busy_next[fill_next]);
+    end
+  end
+
+  // Register idle for the agent's idle flag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_o <= 1'b0;
+    end else begin
+      idle_o <= (buf_busy == '0) && !side_q_valid;
+    end
+  end
 
 `ifndef SYNTHESIS
   issue_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   issue_valid_i && !issue_ready_o |=> issue_valid_i && $stable(
+                   issue_valid_i && !issue_ready |=> issue_valid_i && $stable(
       issue_beat_i
   ));
   side_one_unit_a :
@@ -609,8 +705,10 @@ module imd_req_coalesce
   assert property (@(posedge clk) disable iff (!rst_n) gather_valid_i |-> off_sector == '0);
   single_fire_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({step, fire_none, fire_side}));
+  issue_ready_next_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_ready_o == issue_ready);
   alloc_needs_tracker_a :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_o |-> alloc_valid_i);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_o |-> alloc_available);
 `endif
 
 endmodule

@@ -17,7 +17,6 @@ module imd_req_done
     output logic                  merged_valid_o,
     input  logic                  merged_ready_i,
     output wrsp_t                 merged_o,
-    output logic                  pushed_o,
     output logic                  idle_o
 );
 
@@ -111,8 +110,14 @@ module imd_req_done
   end
 
   assign merged_valid_o = (offer != '0);
-  assign pushed_o = (arrive != '0);
-  assign idle_o = (count == '0);
+  // Register idle for the agent's idle flag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_o <= 1'b0;
+    end else begin
+      idle_o <= (count == '0);
+    end
+  end
 
 `ifndef SYNTHESIS
   for (genvar unit = 0; unit < SideUnits; unit++) begin : g_unit_a

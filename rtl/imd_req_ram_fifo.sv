@@ -7,15 +7,16 @@ module imd_req_ram_fifo #(
     localparam int unsigned PtrW    = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountW  = $clog2(Depth + 1)
 ) (
-    input  logic   clk,
-    input  logic   rst_n,
-    input  logic   push_valid_i,
-    output logic   push_ready_o,
-    input  entry_t push_data_i,
-    output logic   pop_valid_o,
-    input  logic   pop_ready_i,
+    input logic clk,
+    input logic rst_n,
+    input logic push_valid_i,
+    output logic push_ready_o,
+    input entry_t push_data_i,
+    output logic pop_valid_o,
+    input logic pop_ready_i,
     output entry_t pop_data_o,
-    output logic   empty_o
+    output logic [1:0] room_o,
+    output logic empty_o
 );
 
   logic   [  PtrW-1:0] write_ptr;
@@ -36,6 +37,9 @@ module imd_req_ram_fifo #(
   assign pop_valid_o = (head_count != '0);
   assign pop_data_o = head[0];
   assign empty_o = (stored == '0) && (head_count == '0) && !read_pending;
+
+  // Count free words up to two, from the registers alone
+  assign room_o = (stored == CountW'(Depth)) ? 2'd0 : (stored == CountW'(Depth - 1)) ? 2'd1 : 2'd2;
 
   // Read ahead while the head has room for the word in flight
   assign kept = head_count - 2'(pop);

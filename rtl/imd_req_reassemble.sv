@@ -9,40 +9,39 @@ module imd_req_reassemble
     parameter type rsp_flit_t = imd_pkg::rsp_flit_t,
     localparam int unsigned Trackers = Cfg.trackers
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                             clk,
+    input  logic                             rst_n,
     // Completion contexts in program order
-    input  logic                       ctx_valid_i,
-    output logic                       ctx_ready_o,
-    input  op_e                        ctx_op_i,
-    input  logic      [WarpW-1:0]      ctx_warp_i,
-    input  logic      [      2:0]      ctx_size_i,
-    input  logic      [      1:0]      ctx_last_beat_i,
-    input  logic                       ctx_has_flits_i,
-    input  status_e   [Lanes-1:0]      ctx_lane_status_i,
-    input  logic      [Lanes-1:0][4:0] ctx_lane_offset_i,
+    input  logic                             ctx_valid_i,
+    output logic      [            1:0]      ctx_room_o,
+    input  op_e                              ctx_op_i,
+    input  logic      [      WarpW-1:0]      ctx_warp_i,
+    input  logic      [            2:0]      ctx_size_i,
+    input  logic      [            1:0]      ctx_last_beat_i,
+    input  logic                             ctx_has_flits_i,
+    input  status_e   [      Lanes-1:0]      ctx_lane_status_i,
+    input  logic      [      Lanes-1:0][4:0] ctx_lane_offset_i,
     // Flits of those instructions in allocation order
-    input  logic                       walk_valid_i,
-    input  logic      [ TagW-1:0]      walk_tag_i,
-    input  logic      [Lanes-1:0]      walk_lanes_i,
-    input  logic                       walk_last_i,
+    input  logic                             walk_valid_i,
+    input  logic      [       TagW-1:0]      walk_tag_i,
+    input  logic      [      Lanes-1:0]      walk_lanes_i,
+    input  logic                             walk_last_i,
     // Responses and tracker state
-    input  logic                       rsp_valid_i,
-    input  rsp_flit_t                  rsp_flit_i,
-    output logic      [ TagW-1:0]      query_tag_o,
-    input  logic                       query_responded_i,
-    output logic                       free_o,
-    output logic      [ TagW-1:0]      free_tag_o,
+    input  logic                             rsp_valid_i,
+    input  rsp_flit_t                        rsp_flit_i,
+    input  logic      [MaxTrackers-1:0]      responded_i,
+    output logic                             free_o,
+    output logic      [       TagW-1:0]      free_tag_o,
     // Completions from other units
-    input  logic                       side_done_valid_i,
-    output logic                       side_done_ready_o,
-    input  wrsp_t                      side_done_i,
+    input  logic                             side_done_valid_i,
+    output logic                             side_done_ready_o,
+    input  wrsp_t                            side_done_i,
     // Warp response
-    output logic                       wrsp_valid_o,
-    input  logic                       wrsp_ready_i,
-    output wrsp_t                      wrsp_o,
-    output logic                       read_done_o,
-    output logic                       idle_o
+    output logic                             wrsp_valid_o,
+    input  logic                             wrsp_ready_i,
+    output wrsp_t                            wrsp_o,
+    output logic                             read_done_o,
+    output logic                             idle_o
 );
 
   localparam int unsigned SlotAddrW = (Trackers > 1) ? $clog2(Trackers) : 1;
@@ -70,16 +69,18 @@ module imd_req_reassemble
     logic [FlitBits-1:0]  data;
   } slot_t;
 
-  ctx_t  ctx_in;
-  ctx_t  ctx;
-  logic  ctx_valid;
-  logic  ctx_pop;
-  logic  ctx_empty;
+  ctx_t ctx_in;
+  ctx_t ctx;
+  logic ctx_valid;
+  logic ctx_pop;
+  logic ctx_empty;
+  logic ctx_push_ready;
   walk_t walk_in;
   walk_t walk_head;
-  logic  walk_head_valid;
-  logic  walk_push_ready;
-  logic  walk_empty;
+  logic walk_head_valid;
+  logic walk_push_ready;
+  logic walk_empty;
+  logic [1:0] walk_room;
 
   // Queue contexts and walk entries
   assign ctx_in = '{
@@ -99,11 +100,12 @@ module imd_req_reassemble
       .clk         (clk),
       .rst_n       (rst_n),
       .push_valid_i(ctx_valid_i),
-      .push_ready_o(ctx_ready_o),
+      .push_ready_o(ctx_push_ready),
       .push_data_i (ctx_in),
       .pop_valid_o (ctx_valid),
       .pop_ready_i (ctx_pop),
       .pop_data_o  (ctx),
+      .room_o      (ctx_room_o),
       .empty_o     (ctx_empty)
   );
 
@@ -123,8 +125,13 @@ module imd_req_reassemble
       .pop_valid_o (walk_head_valid),
       .pop_ready_i (walk_pop),
       .pop_data_o  (walk_head),
+      .room_o      (walk_room),
       .empty_o     (walk_empty)
   );
+
+  // The walk queue holds one entry per busy tracker, so it never fills
+  logic unused_walk_room;
+  assign unused_walk_room = ^walk_room;
 
   // Keep one response slot per tracker
   logic slot_write;
@@ -172,10 +179,13 @@ module imd_req_reassemble
   logic                                         scatter;
 
   // Read a slot once its response is in. An entry of a later context waits in the read stage,
-  // where the RAM holds its output until the next read.
-  assign query_tag_o = walk_head.tag;
+  // where the RAM holds its output until the next read. The tracker's responded flags are read
+  // here by the walk head's tag, so the check does not leave this part and return in one cycle.
+  logic                                         head_responded;
+
+  assign head_responded = responded_i[walk_head.tag];
   assign scatter = read_valid && ctx_valid && ctx.has_flits && !walk_done;
-  assign walk_pop = walk_head_valid && query_responded_i && (!read_valid || scatter);
+  assign walk_pop = walk_head_valid && head_responded && (!read_valid || scatter);
 
   // Extract each lane's registers and status from its slot
   always_comb begin
@@ -263,11 +273,19 @@ module imd_req_reassemble
   logic lock_side;
   logic prefer_side;
 
+  // Offer the side completions a ready that does not wait on their valid, so the merge in the
+  // completion part never sees its own valid return as a ready in the same cycle. The walker
+  // yields to a completion that has waited since the last cycle, which keeps the late valid off
+  // the context queue's pop.
+  logic side_waiting;
+  logic side_first;
+
   assign can_load = !out_valid || wrsp_ready_i;
-  assign take_walker = can_load && emit_ready &&
-      (lock_walker || (!lock_side && !(prefer_side && side_done_valid_i)));
-  assign take_side = can_load && side_done_valid_i && !take_walker && !lock_walker;
-  assign side_done_ready_o = take_side;
+  assign side_first = !lock_walker && (lock_side || (prefer_side && side_waiting) || !emit_ready);
+  assign side_done_ready_o = can_load && side_first;
+  assign take_side = side_done_ready_o && side_done_valid_i;
+  assign take_walker = can_load && emit_ready && !lock_side &&
+      !(prefer_side && side_waiting && !lock_walker);
   assign ctx_pop = take_walker && emit_last;
 
   // Register the return of a load or atomic for the scope unit
@@ -281,12 +299,14 @@ module imd_req_reassemble
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid   <= 1'b0;
-      wrsp_o      <= '0;
-      lock_walker <= 1'b0;
-      lock_side   <= 1'b0;
-      prefer_side <= 1'b0;
+      out_valid    <= 1'b0;
+      wrsp_o       <= '0;
+      lock_walker  <= 1'b0;
+      lock_side    <= 1'b0;
+      prefer_side  <= 1'b0;
+      side_waiting <= 1'b0;
     end else begin
+      side_waiting <= side_done_valid_i && !take_side;
       if (take_walker) begin
         out_valid   <= 1'b1;
         wrsp_o      <= emit;
@@ -363,7 +383,14 @@ module imd_req_reassemble
   logic unused_fields;
   assign unused_fields = ^{rsp_flit_i.dest, rsp_flit_i.source, rsp_flit_i.epoch, rsp_flit_i.copy};
 
-  assign idle_o = ctx_empty && walk_empty && !read_valid && !walk_done && !out_valid;
+  // Register idle for the agent's idle flag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_o <= 1'b0;
+    end else begin
+      idle_o <= ctx_empty && walk_empty && !read_valid && !walk_done && !out_valid;
+    end
+  end
 
 `ifndef SYNTHESIS
   walk_never_full_a :
@@ -390,6 +417,12 @@ module imd_req_reassemble
                    side_done_valid_i && !side_done_ready_o |=> side_done_valid_i);
   exclusive_lock_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(lock_walker && lock_side));
+  side_still_waiting_a :
+  assert property (@(posedge clk) disable iff (!rst_n) side_waiting |-> side_done_valid_i);
+  one_taker_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_walker && take_side));
+  ctx_push_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_valid_i |-> ctx_push_ready);
 `endif
 
 endmodule

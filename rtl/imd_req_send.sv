@@ -5,6 +5,7 @@ module imd_req_send
   import imd_pkg::*;
 #(
     parameter type req_flit_t = imd_pkg::req_flit_t,
+    parameter type rsp_flit_t = imd_pkg::rsp_flit_t,
     parameter int unsigned Depth = 4,
     localparam int unsigned CountW = $clog2(Depth + 1),
     localparam int unsigned OwnW = $clog2(Depth + 2)
@@ -17,11 +18,10 @@ module imd_req_send
     input  logic                        push_write_i,
     input  logic      [        SmW-1:0] push_dest_i,
     input  req_flit_t                   push_flit_i,
-    output logic      [     CountW-1:0] queued_o,
+    output logic                        room_o,
     output logic                        drained_o,
+    output logic                        idle_o,
     output logic                        own_inside_o,
-    output logic                        head_own_o,
-    output logic      [        SmW-1:0] head_dest_o,
     // Exit hold
     input  logic      [     MaxSms-1:0] hold_dest_i,
     // Bulk channel from the bulk engine
@@ -37,14 +37,18 @@ module imd_req_send
     output logic                        own_valid_o,
     input  logic                        own_ready_i,
     output req_flit_t                   own_flit_o,
-    // Flits that left the queue
-    output logic                        sent_o,
-    output logic                        sent_write_o,
-    output logic      [        SmW-1:0] sent_dest_o,
-    output req_flit_t                   sent_flit_o
+    // Responses, for the count of requests in flight
+    input  logic                        rsp_valid_i,
+    input  rsp_flit_t                   rsp_flit_i,
+    // Writes sent and destinations with requests in flight
+    output logic                        write_sent_o,
+    output logic      [        SmW-1:0] write_sent_dest_o,
+    output logic                        write_sent_epoch_o,
+    output logic      [     MaxSms-1:0] busy_dest_o
 );
 
   localparam int unsigned CreditW = $clog2(RouterInDepth + 1);
+  localparam int unsigned FlightW = $clog2(MaxTrackers + 1);
 
   typedef struct packed {
     logic           own;
@@ -185,16 +189,69 @@ module imd_req_send
   end
 
   assign own_inside_o = (own_count_q != '0);
-  assign queued_o = queue_count;
   assign drained_o = (queue_count == '0) && !own_valid_q;
-  assign head_own_o = head_valid && head.own;
-  assign head_dest_o = head.dest;
 
-  // Report each flit as it leaves the queue
-  assign sent_o = take;
-  assign sent_write_o = head.write;
-  assign sent_dest_o = head.dest;
-  assign sent_flit_o = head.flit;
+  // Register idle for the agent's idle flag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_o <= 1'b0;
+    end else begin
+      idle_o <= drained_o;
+    end
+  end
+
+  // Register the coalescer's room from the next count. It leaves room for the flit in the
+  // gather register and one more.
+  logic [CountW-1:0] queue_count_next;
+
+  assign queue_count_next = queue_count + CountW'(queue_push) - CountW'(queue_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_o <= 1'b1;
+    end else begin
+      room_o <= (queue_count_next <= CountW'(Depth - 2));
+    end
+  end
+
+  // Report injected writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_sent_o       <= 1'b0;
+      write_sent_dest_o  <= '0;
+      write_sent_epoch_o <= 1'b0;
+    end else begin
+      write_sent_o       <= take && head.write;
+      write_sent_dest_o  <= head.dest;
+      write_sent_epoch_o <= head.flit.epoch;
+    end
+  end
+
+  // Count requests in flight per destination, from sending to response
+  logic [MaxSms-1:0][FlightW-1:0] in_flight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight   <= '0;
+      busy_dest_o <= '0;
+    end else begin
+      for (int dest = 0; dest < MaxSms; dest++) begin
+        logic going;
+        logic answered;
+        going = take && (head.dest == SmW'(dest));
+        answered = rsp_valid_i && (rsp_flit_i.kind != RspBulkAck) &&
+            (rsp_flit_i.source == SmW'(dest));
+        in_flight[dest] <= in_flight[dest] + FlightW'(going) - FlightW'(answered);
+        busy_dest_o[dest] <= (in_flight[dest] != '0) || going ||
+            (head_valid && head.own && (head.dest == SmW'(dest)));
+      end
+    end
+  end
+
+  // Leave the response fields that name no destination
+  logic unused_rsp;
+  assign unused_rsp = ^{rsp_flit_i.dest, rsp_flit_i.tag, rsp_flit_i.status, rsp_flit_i.poison,
+                        rsp_flit_i.epoch, rsp_flit_i.copy, rsp_flit_i.data};
 
 `ifndef SYNTHESIS
   push_room_a :
@@ -216,6 +273,13 @@ module imd_req_send
   assert property (@(posedge clk) disable iff (!rst_n) own_count_q <= OwnW'(Depth + 1));
   held_not_sent_a :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !hold_dest_i[head.dest]);
+  room_matches_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   room_o == (queue_count <= CountW'(Depth - 2)));
+  in_flight_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_valid_i && (rsp_flit_i.kind != RspBulkAck) |->
+                   in_flight[rsp_flit_i.source] != '0);
 `endif
 
 endmodule

@@ -12,7 +12,7 @@ module imd_req_tracker
     input  logic                        clk,
     input  logic                        rst_n,
     // Allocation, one tracker per flit
-    output logic                        alloc_valid_o,
+    output logic      [            1:0] alloc_ready_o,
     output logic      [       TagW-1:0] alloc_tag_o,
     input  logic                        alloc_i,
     input  logic                        alloc_posted_i,
@@ -24,8 +24,7 @@ module imd_req_tracker
     // Responses
     input  logic                        rsp_valid_i,
     input  rsp_flit_t                   rsp_flit_i,
-    input  logic      [       TagW-1:0] query_tag_i,
-    output logic                        query_responded_o,
+    output logic      [MaxTrackers-1:0] responded_o,
     input  logic                        free_i,
     input  logic      [       TagW-1:0] free_tag_i,
     // Scope accounting and posted errors
@@ -33,7 +32,7 @@ module imd_req_tracker
     output logic      [        SmW-1:0] write_acked_source_o,
     output logic                        write_acked_epoch_o,
     output logic                        posted_err_o,
-    output logic                        posted_err_next_o,
+    output status_e                     posted_err_status_o,
     output logic      [        SmW-1:0] posted_err_source_o,
     output logic      [    OffsetW-1:0] posted_err_offset_o,
     // Watchdog view
@@ -143,8 +142,12 @@ module imd_req_tracker
   assign lowest = lowest_set(free_candidates);
   assign refill = lowest[TagW] && (ready_count != 2'd2);
   assign kept = ready_count - 2'(alloc_i);
-  assign alloc_valid_o = (ready_count != '0);
   assign alloc_tag_o = ready_tag[0];
+
+  // Count the trackers ready in the next cycle, before this cycle's allocation. The coalescer
+  // registers the count and subtracts its own allocation, so no allocation path leaves this part
+  // and returns into it in one cycle.
+  assign alloc_ready_o = ready_count + 2'(refill);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,19 +186,28 @@ module imd_req_tracker
     end
   end
 
-  assign query_responded_o = responded[query_tag_i[IdxW-1:0]];
+  assign responded_o = MaxTrackers'(responded);
 
   // Report acknowledged writes and failed posted writes
   assign write_acked_o = rsp_q_write;
   assign write_acked_source_o = rsp_q_source;
   assign write_acked_epoch_o = rsp_q_epoch;
   assign posted_err_o = rsp_q_valid && rsp_q_posted && (rsp_q_status != StOk);
-  assign posted_err_next_o = rsp_take && posted[rsp_index] && (rsp_flit_i.status != StOk);
+  assign posted_err_status_o = rsp_q_status;
   assign posted_err_source_o = rsp_q_source;
   assign posted_err_offset_o = rsp_q_offset;
 
-  assign idle_o = (busy == '0);
   assign busy_o = MaxTrackers'(busy);
+
+  // Register idle for the agent's idle flag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_o <= 1'b0;
+    end else begin
+      idle_o <= (busy == '0);
+    end
+  end
+
   // Register the watchdog's start, in the cycle the tracker shows busy
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,7 +219,7 @@ module imd_req_tracker
 
   // Ignore tag bits above the tracker count and payload fields read elsewhere
   logic unused_fields;
-  assign unused_fields = ^{note_tag_i, query_tag_i, free_tag_i, rsp_flit_i.dest,
+  assign unused_fields = ^{note_tag_i, free_tag_i, rsp_flit_i.dest,
                            rsp_flit_i.poison, rsp_flit_i.copy, rsp_flit_i.data, rsp_flit_i.tag};
 
 `ifndef SYNTHESIS
@@ -216,7 +228,7 @@ module imd_req_tracker
                    rsp_take |-> int'(rsp_flit_i.tag) < Trackers);
   alloc_free_tracker_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   alloc_i |-> alloc_valid_o && !busy[alloc_index] && taken[alloc_index]);
+                   alloc_i |-> (ready_count != '0) && !busy[alloc_index] && taken[alloc_index]);
   busy_is_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n) (busy & ~taken) == '0);
   ready_distinct_a :

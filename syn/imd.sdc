@@ -120,3 +120,145 @@ if {[dict exists $grant_loop $design]} {
   loop_output $loop enter_out $enter_ready
   loop_input $loop enter_in $enter_ready
 }
+
+# Handshakes between the request agent's parts. The agent is laid out as its parts, which hand
+# each other the selected flit, its tracker, its lane data and the merged completions within the
+# cycle, so each handshake has a named split taken from the logic measured on both sides at 16
+# SMs. A ready is the time by which the driving part has the signal, and the reading part sees
+# it a tenth of the period later. No split covers a path back into the part it started from,
+# because the tracker count and the context room that the coalescer reads back are registered
+# there, and the reassembler's ready to the completion merge does not wait on the merge's valid.
+# The image write starts at the agent's issue port and the merge at the completion ports, both
+# under the general input delay, and the merge ready starts at the warp response ready.
+set agent_ready {
+  select        0.61
+  context       0.48
+  room          0.16
+  tracker_count 0.35
+  tag           0.25
+  context_room  0.27
+  image_write   0.635
+  image_read    0.29
+  flit          0.66
+  note          0.24
+  free          0.33
+  drained       0.31
+  merge_valid   0.48
+  merge         0.63
+  merge_ready   0.54
+}
+set agent_wires [expr {0.1 * $clk_period}]
+set agent_split {
+  imd_req_coalesce {
+    out {
+      select {select_o select_buf_o select_lanes_o select_last_o select_own_o select_addr_o
+        select_dest_o select_cmd_o select_size_o select_offset_o alloc_o alloc_posted_o
+        alloc_write_o walk_valid_o walk_lanes_o walk_last_o ctx_op_o ctx_warp_o ctx_size_o
+        ctx_last_beat_o ctx_has_flits_o ctx_lane_status_o ctx_lane_offset_o}
+      context {ctx_valid_o}
+      image_write {image_write_o image_write_buf_o image_positions_o image_data_o}
+    }
+    in {
+      room {flit_room_i}
+      tracker_count {alloc_ready_i}
+      context_room {ctx_room_i}
+      drained {drained_i}
+    }
+  }
+  imd_req_image {
+    out {
+      image_read {read_image_o}
+    }
+    in {
+      select {select_buf_i}
+      image_write {write_i write_buf_i write_position_i write_image_i}
+    }
+  }
+  imd_req_gather {
+    out {
+      flit {flit_o}
+      note {note_o}
+    }
+    in {
+      tag {select_tag_i}
+      select {select_i select_buf_i select_lanes_i select_last_i select_own_i select_addr_i
+        select_dest_i select_cmd_i select_size_i select_offset_i}
+      image_read {image_i}
+    }
+  }
+  imd_req_tracker {
+    out {
+      tracker_count {alloc_ready_o}
+      tag {alloc_tag_o}
+    }
+    in {
+      select {alloc_i alloc_posted_i alloc_write_i}
+      note {note_i}
+      free {free_i free_tag_i}
+    }
+  }
+  imd_req_reassemble {
+    out {
+      context_room {ctx_room_o}
+      free {free_o free_tag_o}
+      merge_ready {side_done_ready_o}
+    }
+    in {
+      select {ctx_op_i ctx_warp_i ctx_size_i ctx_last_beat_i ctx_has_flits_i ctx_lane_status_i
+        ctx_lane_offset_i walk_valid_i walk_lanes_i walk_last_i}
+      context {ctx_valid_i}
+      tag {walk_tag_i}
+      merge_valid {side_done_valid_i}
+      merge {side_done_i}
+    }
+  }
+  imd_req_send {
+    out {
+      room {room_o}
+      drained {drained_o}
+    }
+    in {
+      flit {push_flit_i}
+    }
+  }
+  imd_req_done {
+    out {
+      merge_valid {merged_valid_o}
+      merge {merged_o}
+    }
+    in {
+      merge_ready {merged_ready_i}
+    }
+  }
+}
+
+proc agent_ports {names} {
+  set ports {}
+  foreach name $names {
+    set found [get_ports -quiet $name]
+    if {[llength $found] == 0} {
+      set found [get_ports -quiet "${name}\[*\]"]
+    }
+    if {[llength $found] == 0} {
+      error "request agent split port $name not found"
+    }
+    lappend ports {*}$found
+  }
+  return $ports
+}
+
+set agent_design [current_design]
+if {[dict exists $agent_split $agent_design]} {
+  dict for {direction classes} [dict get $agent_split $agent_design] {
+    dict for {split names} $classes {
+      set ready [expr {[dict get $agent_ready $split] * $clk_period}]
+      if {$direction eq "out"} {
+        set_output_delay -clock clk -reference_pin $io_reference -max \
+          [expr {$clk_period - $ready}] [agent_ports $names]
+      } else {
+        set_input_delay -clock clk -reference_pin $io_reference -max \
+          [expr {$ready + $agent_wires}] [agent_ports $names]
+      }
+    }
+  }
+}
