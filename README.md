@@ -100,11 +100,11 @@ Figures from `make ci` unless another target is named.
 | Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) of an earlier RTL | `make gate-test`, `make gate-test-units` |
 | Cluster barrier alone, last arrival to release, 16 SMs | 12-cycle budget | 2 cycles | `make test-cbar` |
 
-Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%, except the target's bank grant loop, whose split the target document gives). All figures are from one run of `make synth`, which synthesizes the target as its parts and took 27 minutes with `make -j3`, but for the target's warp parts and the bulk engine, which were synthesized after their last change with `make synth-UNIT` into the same work folder. Cells exclude RAM macros. Every unit needs 190 ps of slack.
+Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%, except the target's bank grant loop and the handshakes between the request agent's parts, whose splits the target and request agent documents give). All figures are from one run of `make synth`, which synthesizes the target as its parts and took 27 minutes with `make -j3`, but for the target's warp parts and the bulk engine, which were synthesized after their last change with `make synth-UNIT` into the same work folder. Cells exclude RAM macros. Every unit needs 190 ps of slack.
 
 | Unit | Instances | Cells | Worst setup slack | Worst path |
 |---|---|---|---|---|
-| Request agent | 16 | 205,021 | +245.1 ps | error report register to `err_o` |
+| Request agent, each of its seven parts (`make synth-req_coalesce` and the others) | 16 | 3,702 to 56,769 | +192.8 to +215.6 ps | gather stage's flit register to `note_o`, under its split |
 | Target: warp load decode and decode register | 16 | 54,534 | +251.1 ps | decode register to `entry_pending_o` |
 | Target: warp head register | 16 | 27,450 | −265.4 ps | `plain_grant_i` to the merge's operation offer register, under the split |
 | Target: warp bank offers, a quarter of the banks each | 64 | 44,875 | −127.7 ps | `plain_grant_i` to an offer lane register, under the split |
@@ -142,7 +142,6 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast
 | Transaction barriers | 9,497 | −1.8 | +27.9 | +70.2 | +30.4 | fails setup at WC, at its operation offer due by 7% | `make pnr-txbar` |
 | Multicast stage | 594 | +231.7 | +31.0 | +309.8 | +33.5 | pass | `make pnr-mcast` |
 | Response router | 24,741 | +217.4 | +24.9 | +295.6 | +23.8 | pass | `make pnr-rsp_router` |
-| Request agent: completion merge | 3,696 | −659.9 | +64.7 | −434.4 | +48.1 | fails setup at its part ports | `make pnr-req_done` |
 | Every other unit and target part | | | | | | not run on the present RTL and SDC | `make pnr` |
 
 ## Known issues
@@ -153,7 +152,6 @@ Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI 
 - The bank macros' read data has +157.0 ps, short of 190 ps by the macro's 218 ps clock-to-output time (`make synth`).
 - The request router has +112.7 ps, short of 190 ps, from a multicast stage's registers through the allocation into its age register (`make synth`).
 - The control unit has +164.7 ps, short of 190 ps, at its ECC injection outputs (`make synth`).
-- Six of the request agent's seven parts have paths from an input to an output at their part ports and miss the boundary budget by 455.6 to 753.4 ps (`make synth-req_coalesce` and the other parts), and `req_done` fails setup by 659.9 ps at WC in layout (`make pnr-req_done`).
 - The request agent's own-rank hold closes the local port and the bulk engine's reads through one gate of glue in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (`make timing-block`).
 - The stitched 4-SM block was timed only on an earlier RTL with nodes 1 to 3 emptied, and missed setup by 1,639.5 ps at WC from the transaction barriers' `busy_o` into the target's warp head (`make timing-block`). No 16-SM block is stitched.
 - Units and parts missing from the layout table have no layout with the present RTL and SDC (`make pnr`). Among them, the target's bank macro part did not finish detailed routing within 14.9 GB (`make pnr-target_banks`).
