@@ -934,10 +934,10 @@ The 16-SM design simulates at about 340 cycles per CPU second, so the
 ``16sm_256k`` build runs only the tests that need sixteen SMs:
 ``alltoall``, ``permutation``, ``share``, ``latency``, ``random``, the
 litmus shapes (``order_mp``, ``order_sb``, ``order_iriw``,
-``order_cbar``, ``order_txbar``), ``cbar_latency``, ``mcast16k`` and
-``copy_bandwidth``. The 2-, 4-, 7- and 8-SM builds run every test of
-the list. To run a few tests of one build, name them, for example
-``make test-top TOP_CONFIGS=4sm_64k TOP_ONLY=random,sizes``.
+``order_cbar``, ``order_txbar``), ``cbar_latency``, ``mcast16k``,
+``copy_bandwidth`` and ``copy_tile``. The 2-, 4-, 7- and 8-SM builds run
+every test of the list. To run a few tests of one build, name them, for
+example ``make test-top TOP_CONFIGS=4sm_64k TOP_ONLY=random,sizes``.
 
 Every Verilator C++ compile goes through ccache when it is installed,
 with the cache in ``build/ccache``, so a clean clone starts with an empty
@@ -950,16 +950,25 @@ The generated files of the mutant copies do not hit, because the selector
 package of a copy changes every file that Verilator writes. You can
 switch the cache off with ``OBJCACHE=``.
 
-Verilator inlines the top-level test tasks at every call, and the root
-files that define nothing but their coroutines make up about 25 MB of the
-64 MB of C++ of a 4-SM build. The build finds those files in Verilator's
-output and compiles them at ``OPT_SLOW`` (-O0) with the constructors,
-while the RTL stays at -O1. Measured side by side, this cut the 4-SM build
-from 600 to 426 CPU seconds, and its 65 tests took 392 CPU seconds
-against 395 before. Keeping the tasks
-out of line with ``/*verilator no_inline_task*/`` is not possible in
-Verilator 5.052, which refuses it (IMPURE) for every task that reads a
-testbench signal.
+Verilator inlines the top-level test tasks at every call. The files
+that define nothing but their coroutines hold 23 to 25 MB of C++ in
+every configuration. The build finds them in Verilator's output, in the
+root class or in the class of the testbench module, and compiles them at
+``OPT_SLOW`` (-O0) with the constructors. The RTL and the bus models stay
+at -O1, because the runs spend their time there. The RTL part grows with
+the number of SMs, because Verilator folds each node's port connections
+into its own copy of the node's functions (54 MB of C++ in all at 2 SMs,
+116 MB at 7 and 248 MB at 16). Measured side by side on the 2-SM build,
+the test files at -O0 cut the build from 338 to 223 CPU seconds, and its
+72 tests took 112.5 CPU seconds against 111.2. Keeping the tasks out of
+line with ``/*verilator no_inline_task*/`` is not possible in Verilator
+5.052, which refuses it (IMPURE) for every task that reads a testbench
+signal.
+
+The unit testbenches of the router, the target, the control unit and the
+cluster barrier compile at -O0, because each run is short next to its
+build. The arithmetic units compile at -O2, because the floating-point
+test runs several million operations.
 
 The request agent's lane images and the target's local response slots
 are written with a constant index. The slang frontend turns a write at a

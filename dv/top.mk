@@ -13,14 +13,16 @@ TOP_VERILATOR_FLAGS := $(VERILATOR_CORE_FLAGS) -Wno-lint -Wno-style -Wno-TIMESCA
   --top-module imd_tb_top +incdir+dv/tb
 TOP_CXX_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0
 
-# Compile the C++ of a Verilator output folder. Root files that define nothing but coroutines hold
-# the test tasks, inlined at every call, which are 40% of the C++. They are moved to the slow
-# classes, because at OPT_SLOW they compile three times faster and the tests run no slower.
+# Compile the C++ of a Verilator output folder. Files that define nothing but coroutines hold the
+# test tasks, inlined at every call, about 24 MB of C++ in every configuration. They are moved to
+# the slow classes, because at OPT_SLOW they compile in 40% of the time and the runs spend their
+# time in the RTL. Verilator puts the tasks in the root class or, when it keeps the testbench
+# module apart, in that module's class, so every class file is searched.
 define top_cxx_make
 cd $(1) && \
-tests=$$(awk '/^[A-Za-z].*___024root___[A-Za-z0-9_]+\(.*\{$$/ {n[FILENAME] += ($$1 == "VlCoroutine") ? 1 : 1000000} \
-  END {for (f in n) if (n[f] < 1000000) {sub(/\.cpp$$/, "", f); print f}}' Vimd_tb_top___024root__[0-9]*.cpp \
-  | grep -v Slow | sort) && \
+tests=$$(awk '/^[A-Za-z][^ ]* [A-Za-z].*\(.*\{$$/ {n[FILENAME] += ($$1 == "VlCoroutine") ? 1 : 1000000} \
+  END {for (f in n) if (n[f] < 1000000) {sub(/\.cpp$$/, "", f); print f}}' Vimd_tb_top_*[0-9].cpp \
+  | sort) && \
 fast=$$(sed -n '/^VM_CLASSES_FAST += /,/^$$/p' Vimd_tb_top_classes.mk | sed '1d;s/[ \\]//g' | grep . \
   | grep -vxF "$$tests") && \
 slow=$$(sed -n '/^VM_CLASSES_SLOW += /,/^$$/p' Vimd_tb_top_classes.mk | sed '1d;s/[ \\]//g' | grep .) && \

@@ -14,9 +14,11 @@ Run every row, or the rows named, against its test:
 The test column is a make call in a copy of the tree, or "eqy" for an equivalence proof of the
 mutated module against the original with the settings in dv/mutants/<id>.eqy. The tests of a
 TOP_ONLY or TOP_CASES list run one at a time in their order, and the first that fails kills
-the mutant, so each list starts with its cheapest killer. Rows whose make calls differ only in
-TOP_ONLY, TOP_CASES or TB_ARGS share one build with every mutant switched in at run time. Under
-make -j the builds and tests take their slots from make's job server.
+the mutant, so each list starts with its cheapest killer. A test listed in
+dv/known_failures.txt fails with or without the mutant, so its failure kills nothing. Rows
+whose make calls differ only in TOP_ONLY, TOP_CASES or TB_ARGS share one build with every
+mutant switched in at run time. Under make -j the builds and tests take their slots from
+make's job server.
 
 A row whose line has moved is found by its old text in the same file and its line number is
 updated in the table. Where the text repeats, the row's anchor (the nearest line above it that
@@ -52,6 +54,13 @@ BUILD_FAILED = re.compile(r"FAIL .*\(build|did not build|build failed|%Error: Ex
                           r"\.(cpp|h):\d+:\d+: error:|Killed signal terminated")
 # The top-level run script's own wall-clock limit
 TEST_TIMED_OUT = re.compile(r"no result line \(exit 124\)")
+
+# Failures of the tests listed here are known, so they neither kill a mutant nor fail a baseline
+KNOWN_FAILURES = "dv/known_failures.txt"
+TEST_STARTED = re.compile(r"^(?:top: running (\S+) on |\[\d+\] (\S+): start$)")
+FAIL_LINE = re.compile(r"^FAIL (\S+?):?(?:\s|$)")
+CYCLE_LIMIT = re.compile(r"cycle limit reached in (\S+)")
+ASSERTION_FAILED = re.compile(r"%(?:Error|Fatal): .*Assertion failed in ")
 
 
 def candidate_lines(path):
@@ -413,6 +422,46 @@ def run_in_group(command, cwd, env, timeout):
     return process.returncode, output, False, cpu
 
 
+def known_failures():
+    """Return the test names listed as known failures."""
+    if not os.path.exists(KNOWN_FAILURES):
+        return set()
+    with open(KNOWN_FAILURES) as handle:
+        return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+
+
+def failed_tests(output):
+    """Yield the test behind each FAIL line, cycle limit and assertion failure: the names it can
+    be listed under, the name of a unit testbench's test or None, and whether a FAIL line
+    named it.
+
+    A unit testbench starts a test under its own name but gives its result as the testbench's
+    name, an underscore and the test's name. An assertion failure belongs to the test that
+    started last, and to none if no test started.
+    """
+    current = (set(), None, False)
+    for line in output.splitlines():
+        started = TEST_STARTED.match(line)
+        if started:
+            current = ({started.group(1)}, None, False) if started.group(1) else (
+                set(), started.group(2), False)
+            continue
+        failed = FAIL_LINE.match(line)
+        limit = CYCLE_LIMIT.search(line)
+        if failed and limit:
+            yield {f"{failed.group(1)}_{limit.group(1)}"}, None, True
+        elif failed:
+            yield {failed.group(1)}, None, True
+        elif ASSERTION_FAILED.search(line):
+            yield current
+
+
+def is_known(names, unit_test, known):
+    if names & known:
+        return True
+    return unit_test is not None and any(entry.endswith("_" + unit_test) for entry in known)
+
+
 def verdict(code, output, timed_out, timeout):
     if timed_out:
         return "no verdict", f"wall-clock time-out after {timeout} s, which is no kill"
@@ -420,8 +469,19 @@ def verdict(code, output, timed_out, timeout):
         return "no verdict", "the test build failed, which is no kill"
     if TEST_TIMED_OUT.search(output):
         return "no verdict", "a test hit its wall-clock limit, which is no kill"
-    if code != 0:
+
+    # Only a failure outside the known list kills, because a known failure fails with or
+    # without the mutant. The FAIL line of a listed test explains a failed exit.
+    known = known_failures()
+    known_failed = False
+    for names, unit_test, result_line in failed_tests(output):
+        if not is_known(names, unit_test, known):
+            return "killed", ""
+        known_failed = known_failed or result_line
+    if code != 0 and not known_failed:
         return "killed", ""
+    if known_failed:
+        return "survived", "only tests listed as known failures failed"
     return "survived", ""
 
 
