@@ -250,8 +250,11 @@ and a bulk head waiting for its update register are reached.
 Bank path rules
 ---------------
 
-These are the rules the RTL of the bank path follows. The model checks
-them together, and ``make model`` shows the failure of each marked one on a
+These are the rules of the bank path with the late grant, which the
+target's RTL does not have yet: in the RTL the heads still clear their
+granted words in the grant cycle and offer one entry each, and the hold
+also reads the operation sources' offer registers. The model checks the
+rules together, and ``make model`` shows the failure of each marked one on a
 faulty copy.
 
 *Late grant* (fault ``no_grant_removal``). The heads see their grants one

@@ -94,7 +94,7 @@ Figures from `make ci` unless another target is named.
 | Lines, branches, cover points, 4-SM top-level tests | 90%, 90%, all | 99.6%, 98.5%, 95 of 95 (72 tests) | `make coverage` |
 | Mutants | 30, at most 2 waived | 38 rows (30 drawn, 8 written for the design review's faults): 33 killed by their tests, M03, M12 and M14 proved equivalent by eqy, M05 and M09 waived | `make mutants` |
 | Message and bank pipeline models | no error | 569,179 and 714,527 states, no error, and each of 12 faulty copies of the pipeline model fails | `make model` |
-| CI | half an hour | 484 passed, 0 failed, 14 min wall and 6,243 CPU-s with 8 jobs (not measured on 2 cores) | `make ci` |
+| CI | half an hour | 484 passed, 0 failed, 14 min wall and 6,243 CPU-s with 8 jobs, on the tree before the request agent's splits and the shared mutant builds (not measured on 2 cores) | `make ci` |
 | Control outputs known after reset from X | every output | every unit, and the stitched 4-SM block, of an earlier RTL | `make xstart`, `make xstart-top` |
 | Stitched 4-SM block, glue buffered, node 0 with both routers, control and cluster barrier, worst setup at WC and hold at BC | no negative slack | −1,639.5 ps (transaction barriers to the target's warp head), +3.6 ps, of an earlier RTL | `make timing-block` |
 | Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) of an earlier RTL | `make gate-test`, `make gate-test-units` |
@@ -142,19 +142,22 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast
 | Transaction barriers | 9,497 | −1.8 | +27.9 | +70.2 | +30.4 | fails setup at WC, at its operation offer due by 7% | `make pnr-txbar` |
 | Multicast stage | 594 | +231.7 | +31.0 | +309.8 | +33.5 | pass | `make pnr-mcast` |
 | Response router | 24,741 | +217.4 | +24.9 | +295.6 | +23.8 | pass | `make pnr-rsp_router` |
+| Request agent: completion merge | 3,702 | +41.0 | +53.6 | +217.4 | +37.2 | pass | `make pnr-req_done` |
+| Request agent: trackers | 8,134 | +119.7 | +34.0 | +283.7 | +36.0 | pass | `make pnr-req_tracker` |
 | Every other unit and target part | | | | | | not run on the present RTL and SDC | `make pnr` |
 
 ## Known issues
 
 Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing. No test fails today.
 
+- The pipeline model checks the late grant (grants seen one cycle late, two offers per head, the hold on the entering register and the atomic stages only, the one-cycle refusal), which the target's RTL does not have yet (`make model`).
 - The target's bank grant loop needs about 2.2 ns, so under its split in `syn/imd.sdc` the bank ports, flit heads and warp head miss setup by up to 505.3 ps and the arbiter and transaction barriers keep less than 190 ps (`make synth`). In layout the bank port part misses setup by 501.0 ps and the transaction barriers by 1.8 ps at WC (`make pnr-target_core`, `make pnr-txbar`).
 - The bank macros' read data has +157.0 ps, short of 190 ps by the macro's 218 ps clock-to-output time (`make synth`).
 - The request router has +112.7 ps, short of 190 ps, from a multicast stage's registers through the allocation into its age register (`make synth`).
 - The control unit has +164.7 ps, short of 190 ps, at its ECC injection outputs (`make synth`).
 - The request agent's own-rank hold closes the local port and the bulk engine's reads through one gate of glue in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (`make timing-block`).
 - The stitched 4-SM block was timed only on an earlier RTL with nodes 1 to 3 emptied, and missed setup by 1,639.5 ps at WC from the transaction barriers' `busy_o` into the target's warp head (`make timing-block`). No 16-SM block is stitched.
-- Units and parts missing from the layout table have no layout with the present RTL and SDC (`make pnr`). Among them, the target's bank macro part did not finish detailed routing within 14.9 GB (`make pnr-target_banks`).
+- Units and parts missing from the layout table have no layout with the present RTL and SDC (`make pnr`). Among them, detailed routing was stopped by the out-of-memory killer for the target's bank macros at 14.9 GB (`make pnr-target_banks`), its ingress queues at 20.7 GB (`make pnr-target_ingress`), its response merge at 10.8 GB beside other layouts (`make pnr-target_merge`) and the bulk engine above 20 GB (`make pnr-bulk`).
 - `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` have run only on an earlier RTL.
 - Dependent integer atomics on one word run at about one per 1.7 cycles, below the one per cycle the target document states (`make test-target`, `forwarding`).
 - The router (2 ports, depths 12 and 9) and scope unit (2 SMs, depth 10) proofs are bounded, because neither an unbounded proof nor a deeper check finished in minutes (`make formal`).
