@@ -7,16 +7,16 @@ module imd_req_ram_fifo #(
     localparam int unsigned PtrW    = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountW  = $clog2(Depth + 1)
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic push_valid_i,
-    output logic push_ready_o,
-    input entry_t push_data_i,
-    output logic pop_valid_o,
-    input logic pop_ready_i,
-    output entry_t pop_data_o,
-    output logic [1:0] room_o,
-    output logic empty_o
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         push_valid_i,
+    output logic         push_ready_o,
+    input  entry_t       push_data_i,
+    output logic         pop_valid_o,
+    input  logic         pop_ready_i,
+    output entry_t       pop_data_o,
+    output logic   [1:0] room_o,
+    output logic         empty_o
 );
 
   logic   [  PtrW-1:0] write_ptr;
