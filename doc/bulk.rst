@@ -150,7 +150,7 @@ target's local port, rotating when both wait, and keeps an owner FIFO so
 each response goes back to its requester in order. Both requesters wait
 while an own-rank flit is between the ports, and neither is accepted while
 the owner FIFO is full. The FIFO holds one entry for each cycle of the
-local round trip (``LocalRoundTrip`` in ``imd_node``) and one more,
+local round trip (``LocalRoundTrip`` in ``imd_pkg``) and one more,
 because a response frees its entry only in the next cycle. The round trip
 runs from the merge taking a request to the target's response. It is six
 cycles for a request alone and eight within a stream of one local warp

@@ -4,7 +4,7 @@ module imd_lmem_mux #(
   parameter type         lmem_req_t  = imd_pkg::lmem_req_t,
   parameter type         lmem_read_t = imd_pkg::lmem_read_t,
   parameter type         lmem_rsp_t = imd_pkg::lmem_rsp_t,
-  parameter int unsigned RoundTrip  = 8
+  parameter int unsigned Pending     = imd_pkg::LocalPending
 ) (
   input  logic      clk,
   input  logic      rst_n,
@@ -35,9 +35,6 @@ module imd_lmem_mux #(
   input  lmem_rsp_t target_rsp_i
 );
 
-  // Hold an owner entry for every cycle of the round trip and one more, because a response frees
-  // its entry only in the next cycle
-  localparam int unsigned Pending = RoundTrip + 1;
   localparam int unsigned CountW = $clog2(Pending + 1);
   localparam int unsigned Lanes = $bits(sm_req_i.active);
   localparam int unsigned WordW = $bits(bulk_req_i.start);

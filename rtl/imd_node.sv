@@ -249,17 +249,12 @@ module imd_node
     .err_o(err_o[0])
   );
 
-  // Size the merge from the local round trip, from the merge taking a request to the target's
-  // response. A local request returns in six cycles alone but in eight within a stream of one
-  // warp per cycle, and the stream is what the merge must cover.
-  localparam int unsigned LocalRoundTrip = 8;
-
   // Merge the SM's local port and the bulk reads; both wait while an own-rank flit is between the ports
   imd_lmem_mux #(
     .lmem_req_t(lmem_req_t),
     .lmem_read_t(lmem_read_t),
     .lmem_rsp_t(lmem_rsp_t),
-    .RoundTrip(LocalRoundTrip)
+    .Pending(LocalPending)
   ) u_lmem_mux (
     .clk(clk),
     .rst_n(rst_n),

@@ -90,6 +90,12 @@ package imd_pkg;
   localparam int unsigned TargetQueueDepth = 8;
   localparam int unsigned ResponseQueueDepth = 8;
 
+  // Local port merge. A local request returns in six cycles alone but in eight within a stream of
+  // one warp per cycle, and the merge covers the stream. It keeps one request more than the round
+  // trip, because a response frees its entry only in the next cycle.
+  localparam int unsigned LocalRoundTrip = 8;
+  localparam int unsigned LocalPending = LocalRoundTrip + 1;
+
   // Request network channels
   localparam int unsigned ChannelOrdered = 0;
   localparam int unsigned ChannelBulk = 1;
