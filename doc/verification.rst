@@ -149,21 +149,33 @@ prints its progress and ends with one line ``PASS <test> <config>`` or
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 16 44 40
 
    * - Configuration
      - Build
+     - Tests
    * - ``16sm_256k``
-     - 16 SMs, 256 KiB, 32 banks, 64 trackers, all features. Also runs the
-       throughput and remote-share measurements
+     - 16 SMs, 256 KiB, 32 banks, 64 trackers, all features (the default
+       build)
+     - 14 in ``make test-top``, every test of the list in ``make
+       test-full``
    * - ``4sm_64k``
      - 4 SMs, 64 KiB, 32 banks, 64 trackers
+     - the 72 of group ``all``
    * - ``7sm_96k``
      - 7 SMs, 96 KiB, 16 banks, 32 trackers
+     - the 72 of group ``all``
    * - ``2sm_128k``
      - 2 SMs, 128 KiB, 32 banks, 128 trackers
+     - the 72 of group ``all``
    * - ``8sm_nofeat``
      - 8 SMs, 256 KiB, without multicast, floating-point atomics and ECC
+     - the 72 of group ``all``
+
+The list puts each test in a group. The three tests of group ``full``
+(``alltoall``, ``permutation`` and ``share``) run only on ``16sm_256k``.
+The 72 of group ``all`` run on the other builds, and on ``16sm_256k`` in
+``make test-full``.
 
 A configuration given on the command line replaces the matrix, for
 example ``make test-top CLUSTER_SMS=4 SMEM_KIB=64`` or ``make test-top
@@ -930,14 +942,18 @@ and the test stage builds and runs the other four configurations only. A
 test that fails in the coverage build prints ``FAIL`` with its name and
 fails ``make coverage``. Plain ``make test`` still runs all five builds.
 
-The 16-SM design simulates at about 340 cycles per CPU second, so the
-``16sm_256k`` build runs only the tests that need sixteen SMs:
-``alltoall``, ``permutation``, ``share``, ``latency``, ``random``, the
-litmus shapes (``order_mp``, ``order_sb``, ``order_iriw``,
-``order_cbar``, ``order_txbar``), ``cbar_latency``, ``mcast16k``,
-``copy_bandwidth`` and ``copy_tile``. The 2-, 4-, 7- and 8-SM builds run
-every test of the list. To run a few tests of one build, name them, for
-example ``make test-top TOP_CONFIGS=4sm_64k TOP_ONLY=random,sizes``.
+In ``make test`` and ``make ci`` the ``16sm_256k`` build runs 14 tests:
+the group ``full``, ``latency``, ``random``, the litmus shapes
+(``order_mp``, ``order_sb``, ``order_iriw``, ``order_cbar``,
+``order_txbar``), ``cbar_latency``, ``mcast16k``, ``copy_bandwidth`` and
+``copy_tile``. On the 16-SM build the other 61 tests of group ``all``
+would raise the CPU time of ``make ci`` by about a sixth, so they run on
+it only in ``make test-full``, which is not part of CI. That target runs
+every test of the list on ``16sm_256k``, writes the result lines to
+``build/full-summary.txt`` and prints the CPU time of the runs. To run a
+few tests of one build, name them, for example ``make test-top
+TOP_CONFIGS=4sm_64k TOP_ONLY=random,sizes`` or ``make test-full
+TOP_ONLY=reset,bulk``.
 
 Every Verilator C++ compile goes through ccache when it is installed,
 with the cache in ``build/ccache``, so a clean clone starts with an empty

@@ -56,22 +56,28 @@ TOP_DEFINES_$(TOP_GIVEN) := $(CONFIG_DEFINES)
 endif
 
 # Test list: label, test, seed, configuration group, extra plusargs. Tests of the group "all"
-# run on every build of the matrix but the 16-SM one, which runs the group "full" (the throughput
-# measurements) and the tests of TOP_FULL_ALSO. TOP_ONLY picks labels out of the list.
+# run on every build of the matrix. In test-top the 16-SM build runs only the group "full" (the
+# throughput measurements) and the tests of TOP_FULL_ALSO, because the rest of "all" would add
+# a sixth to the CPU time of make ci. test-full runs every test of the list on the 16-SM build,
+# outside CI. TOP_ONLY picks labels out of the list.
 TOP_CASES := dv/tests/cases/top_tests.txt
+TOP_FULL_CONFIG := 16sm_256k
 TOP_FULL_ALSO := latency random order_mp order_sb order_iriw order_cbar order_txbar cbar_latency mcast16k copy_bandwidth copy_tile
 TOP_ONLY ?=
 top_cases = $(shell awk -v c=$(1) '!/^\#/ && NF >= 4 && $$4 == c {print $$1}' $(TOP_CASES))
+top_every_case = $(shell awk '!/^\#/ && NF >= 4 {print $$1}' $(TOP_CASES))
 top_case_field = $(shell awk -v l=$(2) -v n=$(3) '!/^\#/ && $$1 == l {print $$n; exit}' $(TOP_CASES))
-top_full = $(filter 16sm_256k,$(1))
+top_full = $(filter $(TOP_FULL_CONFIG),$(1))
 top_list = $(if $(call top_full,$(1)),$(call top_cases,full) $(filter $(TOP_FULL_ALSO),$(call top_cases,all)),\
   $(call top_cases,all))
 top_select = $(if $(TOP_ONLY),$(filter $(subst $(comma), ,$(TOP_ONLY)),$(1)),$(1))
 
 TOP_RESULTS := $(foreach c,$(TOP_CONFIGS),$(foreach t,$(call top_select,$(call top_list,$(c))),\
   $(BUILD)/top_$(c)/$(t).result))
+TOP_FULL_RESULTS := $(foreach t,$(call top_select,$(call top_every_case)),\
+  $(BUILD)/top_$(TOP_FULL_CONFIG)/$(t).result)
 
-.PHONY: test-top top-build top-force
+.PHONY: test-top test-full top-build top-force
 .SECONDARY:
 
 test-top: $(TOP_RESULTS)
@@ -79,6 +85,15 @@ test-top: $(TOP_RESULTS)
 	@cat $(TOP_RESULTS) > $(BUILD)/top-summary.txt
 	@echo "top: $$(grep -c '^PASS' $(BUILD)/top-summary.txt) passed, $$(grep -c '^FAIL' $(BUILD)/top-summary.txt) failed, summary in build/top-summary.txt"
 	@! grep -q '^FAIL' $(BUILD)/top-summary.txt
+
+# Run every test of the list on the 16-SM build and give the CPU time of the runs
+test-full: $(TOP_FULL_RESULTS)
+	@$(if $(TOP_FULL_RESULTS),,echo "FAIL test-full: no test in $(TOP_CASES) matches '$(TOP_ONLY)'"; exit 1)
+	@cat $(TOP_FULL_RESULTS) > $(BUILD)/full-summary.txt
+	@echo "full: $$(grep -c '^PASS' $(BUILD)/full-summary.txt) passed, $$(grep -c '^FAIL' $(BUILD)/full-summary.txt) failed," \
+	  "$$(sed -n 's/.*(cpu \([0-9.]*\) s)$$/\1/p' $(BUILD)/full-summary.txt | awk '{s += $$1} END {printf "%.0f", s}') s CPU" \
+	  "on $(TOP_FULL_CONFIG), summary in build/full-summary.txt"
+	@! grep -q '^FAIL' $(BUILD)/full-summary.txt
 
 top-build: $(foreach c,$(TOP_CONFIGS),$(BUILD)/top_$(c)/Vimd_tb_top)
 
@@ -126,4 +141,4 @@ define top_config_rules
 $(BUILD)/top_$(1)/%.result: $(BUILD)/top_$(1)/Vimd_tb_top top-force
 	@$$(call top_run,$(1),$$*,$(BUILD)/top_$(1),./Vimd_tb_top,$(BUILD)/top_$(1)/build.failed)
 endef
-$(foreach c,$(TOP_CONFIGS),$(eval $(call top_config_rules,$(c))))
+$(foreach c,$(sort $(TOP_CONFIGS) $(TOP_FULL_CONFIG)),$(eval $(call top_config_rules,$(c))))
