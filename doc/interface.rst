@@ -1658,9 +1658,8 @@ from the cycle its instruction sends its first flit. A release can
 therefore also report a failure of a store accepted after it, when that
 failure arrives before the release completes.
 
-The SM may keep issuing while fences are pending. A fence never holds
-the issue port, and writes accepted after a release are counted in the
-new epoch, so they do not delay it.
+The SM may keep issuing while fences are pending, and a fence never
+holds the issue port.
 
 Every write, atomic and barrier update carries the SM's current fence
 epoch in its flit, and its acknowledgment returns it. The node counts
@@ -1683,6 +1682,22 @@ accepted before the same epoch change form one batch. The batch waits
 for the widest scope among them, and its beats leave one per cycle,
 lowest warp first, all with the same ``status``. A release accepted
 after the change waits for the next one.
+
+A release waits for the writes that take the epoch it leaves. Each flit
+takes the epoch current in the cycle the node forms it, at the earliest
+2 cycles after the command beat and 1 cycle after the last beat of its
+instruction are accepted, and a local-port write takes the epoch current
+in the cycle after its acceptance. The epoch changes at the end of the
+cycle in which the release reaches the scope unit, or later, once the
+previous batch has completed and the other epoch's counts are zero. The
+release reaches the scope unit at the earliest 4 cycles after it is
+accepted and 3 cycles after the last earlier flit was sent. Writes
+accepted after a release can therefore still take the epoch it leaves,
+and they may then delay it. For example, when a release follows a store
+of 4 flits at once, a store of 4 bytes per lane issued without gaps
+takes the epoch the release leaves if it is accepted up to 5 cycles
+after the release, and the new one if it is accepted 6 or more cycles
+after it.
 
 An acquire completes once every load and atomic that the SM accepted
 before it has delivered its last response beat. Loads and atomics

@@ -134,8 +134,19 @@ becomes the active batch. The batch waits until the counters of the epoch
 it left are zero, for the own rank at block scope and for every rank
 otherwise, then runs the L1 drain handshake if any member has device
 scope, and sends one beat per member. Releases that arrive meanwhile
-collect for the next flip, and writes accepted meanwhile count in the new
-epoch, so neither delays the batch.
+collect for the next flip.
+
+The batch waits for the writes stamped with the epoch it left, and these
+can include writes accepted after its releases. The request agent stamps
+a flit with ``epoch_o`` in the cycle the coalescer selects its lanes. A
+release enters the agent's side-command register only after every
+earlier flit has left the gather register and the send stage, and then
+passes the command register here, and the epoch register changes at the
+end of the flip cycle. A flip on arrival therefore comes at the earliest
+4 cycles after the release was accepted at the issue port and 3 cycles
+after the last earlier flit was sent. A flit selected up to the flip
+cycle takes the epoch the batch left and can delay it, and a write
+stamped after the flip counts in the new epoch and does not.
 
 The batch takes its status when its counts reach zero and clears the
 held status in the same cycle. A failure reported in that cycle is kept
