@@ -721,8 +721,12 @@ engine outstanding, which covers the local round trip of a stream of one
 request per cycle. That count therefore never closes the local port
 while the SM takes every response in the cycle it is valid, although the
 port can still wait on the banks, for example behind a warp whose lanes
-need more than one wave. While a bulk copy reads, the local port and the
-copy's packet reads take turns.
+need more than one wave. The port accepts up to eleven requests whose
+responses have not been taken: nine toward the target and two waiting
+for ``lmem_rsp_ready_i``. An SM that holds ``lmem_rsp_ready_i`` low may
+also hold up its own DSM instructions behind an own-rank access, but not
+the traffic of other SMs. While a bulk copy reads, the local port and
+the copy's packet reads take turns.
 
 Lanes of one write that meet on one word are merged byte by byte, the
 higher lane winning where both enable a byte, and the merged bytes are
@@ -1265,7 +1269,10 @@ uncorrectable in memory and every later atomic on it returns
 ``StPoison`` as well. A 64-bit atomic with one poisoned word leaves the
 other word as it was, so a 32-bit atomic on that good word, even right
 behind it, finds the previous value and completes normally. A full-word
-write replaces the word with good ECC.
+write replaces the word with good ECC. A posted store or barrier update
+that finds its word uncorrectable writes nothing to it and is reported
+only by the target's kind-2 record, so the next release reports
+``StOk`` for it.
 
 ``ECC_INJECT`` places one fault. While armed, the next bank write cycle
 of the target SM after its sweep stores the word of the lowest-numbered
@@ -1301,7 +1308,8 @@ in any order, even when they come from one warp, unless a fence or a
 barrier orders them.
 
 Accesses from one SM that touch a common byte are performed in the
-order the SM's ports accepted them. This covers the issue port and the
+order the SM's ports accepted them. An instruction counts as accepted in
+the cycle its command beat is accepted. This covers the issue port and the
 local port together, because the SM presents each warp's requests across both ports
 in program order. When both ports accept in the same cycle, the local
 request comes first. The rule includes one thread's program order and
@@ -1656,7 +1664,9 @@ failed since the SM's previous release completion. A failure counts from
 the cycle its acknowledgment reaches the node, or, for an issue check,
 from the cycle its instruction sends its first flit. A release can
 therefore also report a failure of a store accepted after it, when that
-failure arrives before the release completes.
+failure arrives before the release completes. A posted store or barrier
+update that finds its word uncorrectable is reported only by the
+target's kind-2 record, and the next release reports ``StOk`` for it.
 
 The SM may keep issuing while fences are pending, and a fence never
 holds the issue port.
@@ -1701,8 +1711,10 @@ after it.
 
 An acquire completes once every load and atomic that the SM accepted
 before it has delivered its last response beat. Loads and atomics
-accepted after it never delay it. Acquires pending at once complete
-together in the same way as releases.
+accepted after it never delay it. An acquire batch forms when the
+previous one has completed, from the acquires that have reached the
+scope unit by then, and an acquire that reaches it later waits for the
+next batch.
 
 A device-scope release batch raises ``l1_drain_req_o`` once its counts
 are zero, lowers it when ``l1_drain_ack_i`` is high, and completes when
@@ -1851,12 +1863,12 @@ and a failed check completes the copy with that status.
      - More than one rank in the mask in a build without ``MCAST``
    * - ``StBulkArgs``
      - Empty mask, size 0 or above 64 KiB, an offset or the size not a
-       multiple of 16, or ``txbar`` not a multiple of 8
+       multiple of 16, or ``txbar`` not a multiple of 8 (with ``txbar_en``)
    * - ``StRank``
      - A rank in the mask is at or past the cluster size
    * - ``StRange``
-     - The source or destination range, or the barrier, runs past
-       ``SMEM_KIB`` KiB
+     - The source or destination range, or the barrier (with
+       ``txbar_en``), runs past ``SMEM_KIB`` KiB
 
 Each node runs up to 8 copies at once. A copy counts from the
 acceptance of its command beat until the first cycle in which its
@@ -1908,8 +1920,11 @@ Block exit
 ----------
 
 The SM raises ``exit_req_i`` after the block's last instruction has been
-accepted, and issues nothing more for that block on either port. The
-exit proceeds in this order.
+accepted, and issues nothing more for that block on either port. An SM
+issues no DSM instruction between its block's exit and its next launch.
+The node keeps the exited block's cluster id, size and rank map, so such
+an instruction would be served by the SMs then live with that cluster
+id. The exit proceeds in this order.
 
 #. The node waits until its own trackers, bulk copies and fences are
    empty and every acknowledgment count is zero.
@@ -1940,9 +1955,8 @@ The exit reports that status, so the next block does not see it again.
 When the block leaves the live state, ``exit_status_o`` keeps the
 exit's status until the SM is launched again, and the status that the
 next release will report starts again from ``StOk``. A posted failure of
-an access made after the exit and before the next launch is therefore
-reported by the first release of the next block, as is one made before
-the first launch after reset. If the SM is launched again while
+an access made before the first launch after reset is reported by the
+first release of the block launched next. If the SM is launched again while
 ``exit_ack_o`` is still high, ``exit_status_o`` changes at the launch, so
 you must read it before that.
 
@@ -1971,10 +1985,11 @@ With a limit of *L* = 1024 x ``WDOG_LIMIT`` cycles, an item is logged
 between *L* and 1.5 *L* cycles after it started, and the log shows it
 at most 4 cycles later. The same holds for parked waits with
 ``WDOG_WAIT_LIMIT``. The bound holds for items that start at least 512 x
-the limit field cycles after the limit was last written, and an item
-that is outstanding while the limit is 0 counts from the write that sets
-a new limit. ``WDOG_EXPIRED`` and ``WDOG_WAIT_EXPIRED`` show the SMs
-that have logged items still outstanding.
+the limit field cycles after the limit was last written. An item that is
+outstanding while the limit is 0 is logged between *L* and 2 *L* cycles
+after the write that sets a new limit. ``WDOG_EXPIRED`` and
+``WDOG_WAIT_EXPIRED`` show the SMs that have logged items still
+outstanding.
 
 Items that reach their limit in the same 512-cycle period are logged SM
 by SM, lowest first, and within one SM trackers, copies, the fence, the
