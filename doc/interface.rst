@@ -1322,7 +1322,7 @@ barrier update that the SM accepted before the release, to a rank in
 in *S* count until that destination has acknowledged them. Block scope covers the SM's own rank,
 including local-port writes. Cluster scope covers every rank. Device
 scope also drains the L1 store buffer through the drain handshake.
-Releases pending at the same time complete together.
+Releases that form one batch complete together (see `Fences`_).
 
 An acquire completes only after every load and atomic that the SM
 accepted before it has returned its data. Device scope also invalidates
@@ -1688,10 +1688,10 @@ are zero for every rank in its scope. A release therefore never skips a
 write that an earlier release of narrower scope left behind. For example,
 after a store to rank 2, a block release and a cluster release, the
 cluster release completes only once the store is acknowledged. Releases
-accepted before the same epoch change form one batch. The batch waits
+that reach the scope unit before the same epoch change form one batch. The batch waits
 for the widest scope among them, and its beats leave one per cycle,
-lowest warp first, all with the same ``status``. A release accepted
-after the change waits for the next one.
+lowest warp first, all with the same ``status``. A release that reaches
+the scope unit after the change waits for the next one.
 
 A release waits for the writes that take the epoch it leaves. Each flit
 takes the epoch current in the cycle the node forms it, at the earliest

@@ -110,8 +110,8 @@ Counters
 writes and 8 copies at once. A counter can rise and fall by up to three
 in one cycle. The unit only ever needs to know whether a counter is zero.
 
-Local-port writes count against the own rank in the epoch current at
-their acceptance. The target performs them in acceptance order, and an
+Local-port writes count against the own rank in the epoch current in the
+cycle after their acceptance. The target performs them in acceptance order, and an
 epoch is entered only when its counts are zero, so every local write of
 the other epoch is older than every local write of the current one. A
 performed write is therefore charged to the other epoch while that epoch
