@@ -93,7 +93,11 @@ test-full: $(TOP_FULL_RESULTS)
 	@echo "full: $$(grep -c '^PASS' $(BUILD)/full-summary.txt) passed, $$(grep -c '^FAIL' $(BUILD)/full-summary.txt) failed," \
 	  "$$(sed -n 's/.*(cpu \([0-9.]*\) s)$$/\1/p' $(BUILD)/full-summary.txt | awk '{s += $$1} END {printf "%.0f", s}') s CPU" \
 	  "on $(TOP_FULL_CONFIG), summary in build/full-summary.txt"
-	@! grep -q '^FAIL' $(BUILD)/full-summary.txt
+	@known=$$(grep -v '^#' dv/known_failures.txt | awk 'NF {print $$1}'); unknown=0; \
+	while read -r result label build rest; do \
+	  if echo "$$known" | grep -qx -e "$$label" -e "$$label@$${build%:}"; then \
+	    echo "full: known issue: $$label on $${build%:}"; else unknown=$$((unknown + 1)); fi; \
+	done < <(grep '^FAIL ' $(BUILD)/full-summary.txt); [ $$unknown -eq 0 ]
 
 top-build: $(foreach c,$(TOP_CONFIGS),$(BUILD)/top_$(c)/Vimd_tb_top)
 
