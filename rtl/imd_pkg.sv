@@ -95,6 +95,7 @@ package imd_pkg;
   // trip, because a response frees its entry only in the next cycle.
   localparam int unsigned LocalRoundTrip = 8;
   localparam int unsigned LocalPending = LocalRoundTrip + 1;
+  localparam int unsigned LocalWrites = LocalPending;
 
   // Request network channels
   localparam int unsigned ChannelOrdered = 0;

@@ -65,6 +65,7 @@ module imd_scope
   typedef enum logic [2:0] {
     RelIdle,
     RelDrain,
+    RelL1Wait,
     RelL1Raise,
     RelL1Lower,
     RelEmit
@@ -73,6 +74,7 @@ module imd_scope
   typedef enum logic [2:0] {
     AcqIdle,
     AcqReads,
+    AcqL1Wait,
     AcqL1Raise,
     AcqL1Lower,
     AcqEmit
@@ -308,18 +310,28 @@ module imd_scope
         );
       end
 
-      // Wait for the epoch left behind, then the L1 drain for device scope
+      // Wait for the epoch left behind, then the L1 drain for device scope. The L1 is not reset
+      // with the block and may still hold the acknowledge of a drain from before a reset, so the
+      // request rises only once the acknowledge is low.
       unique case (rel_state)
         RelDrain: begin
           if (rel_drained) begin
             rel_status    <= posted_status;
             posted_status <= posted_fail_i ? posted_fail_status_i : StOk;
-            if (rel_active_scope == ScopeDevice) begin
+            if (rel_active_scope != ScopeDevice) begin
+              rel_state <= RelEmit;
+            end else if (l1_drain_ack_i) begin
+              rel_state <= RelL1Wait;
+            end else begin
               l1_drain_req_o <= 1'b1;
               rel_state      <= RelL1Raise;
-            end else begin
-              rel_state <= RelEmit;
             end
+          end
+        end
+        RelL1Wait: begin
+          if (!l1_drain_ack_i) begin
+            l1_drain_req_o <= 1'b1;
+            rel_state      <= RelL1Raise;
           end
         end
         RelL1Raise: begin
@@ -454,16 +466,25 @@ module imd_scope
         acq_waiting_reads <= read_started;
       end
 
-      // Wait for earlier reads, then the L1 invalidate for device scope
+      // Wait for earlier reads, then the L1 invalidate for device scope, raised only once the
+      // acknowledge is low for the same reason as the drain
       unique case (acq_state)
         AcqReads: begin
           if (!reads_behind[ReadW-1]) begin
-            if (acq_active_device) begin
+            if (!acq_active_device) begin
+              acq_state <= AcqEmit;
+            end else if (l1_inv_ack_i) begin
+              acq_state <= AcqL1Wait;
+            end else begin
               l1_inv_req_o <= 1'b1;
               acq_state    <= AcqL1Raise;
-            end else begin
-              acq_state <= AcqEmit;
             end
+          end
+        end
+        AcqL1Wait: begin
+          if (!l1_inv_ack_i) begin
+            l1_inv_req_o <= 1'b1;
+            acq_state    <= AcqL1Raise;
           end
         end
         AcqL1Raise: begin
@@ -676,6 +697,12 @@ module imd_scope
   ) |-> rel_active_scope == ScopeDevice);
   invalidate_only_for_device_a :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(l1_inv_req_o) |-> acq_active_device);
+  drain_request_in_raise_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l1_drain_req_o == (rel_state == RelL1Raise));
+  invalidate_request_in_raise_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l1_inv_req_o == (acq_state == AcqL1Raise));
   done_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    done_valid_o && !done_ready_i |=> done_valid_o && $stable(

@@ -34,8 +34,10 @@ module imd_scope_count
     output logic                          any_next_o
 );
 
-  // A tracker, a local write or a copy each hold one count
-  localparam int unsigned LocalWrites = 8;
+  // A tracker, a local write or a copy each hold one count. Every counted local write holds an
+  // owner entry of the local port merge, because the merge reports a write one cycle after
+  // taking it and the target reports it performed no later than the cycle in which the merge
+  // takes its response and frees the entry. So LocalWrites equals the merge's LocalPending.
   localparam int unsigned CountMax = Cfg.trackers + LocalWrites + Copies;
   localparam int unsigned CountW = $clog2(CountMax + 1);
   localparam int unsigned LocalW = $clog2(LocalWrites + 1);

@@ -4,8 +4,8 @@
 bind imd_scope imd_scope_check #(
     .Cfg   (Cfg),
     .wrsp_t(wrsp_t),
-    .CountW($clog2(Cfg.trackers + 8 + imd_pkg::Copies + 1)),
-    .LocalW($clog2(8 + 1))
+    .CountW($clog2(Cfg.trackers + imd_pkg::LocalWrites + imd_pkg::Copies + 1)),
+    .LocalW($clog2(imd_pkg::LocalWrites + 1))
 ) u_scope_check (
     .clk                 (clk),
     .rst_n               (rst_n),

@@ -45,11 +45,12 @@ module imd_scope_check
 );
 
   // A tracker, a local write or a copy each hold one count
-  localparam int unsigned LocalWrites = 8;
   localparam int unsigned CountMax = Cfg.trackers + LocalWrites + Copies;
   localparam int unsigned ReadsMax = Cfg.trackers + 1;
   localparam int unsigned ShadowW = $clog2(CountMax + 4);
   localparam int unsigned ReadsW = $clog2(ReadsMax + 2);
+  localparam int unsigned RingW = $clog2(LocalWrites);
+  localparam int unsigned Ring = 1 << RingW;
 
   typedef logic [ShadowW-1:0] shadow_t;
 
@@ -60,8 +61,8 @@ module imd_scope_check
   shadow_t [1:0][Sms-1:0] before_d;
   shadow_t [1:0][Sms-1:0] raise;
   shadow_t [1:0][Sms-1:0] acked;
-  logic    [LocalWrites-1:0] local_epoch_q;
-  logic    [2:0]          local_head_q;
+  logic    [Ring-1:0]     local_epoch_q;
+  logic    [RingW-1:0]    local_head_q;
   logic    [LocalW-1:0]   local_flight_q;
   logic    [1:0][LocalW-1:0] local_epoch_count_q;
   logic    [LocalW-1:0]   local_before_q;
@@ -69,6 +70,8 @@ module imd_scope_check
   logic    [ReadsW-1:0]   reads_before_q;
   logic                   drain_ack_q;
   logic                   inv_ack_q;
+  logic                   drain_req_q;
+  logic                   inv_req_q;
   logic                   local_head_epoch;
   logic                   local_done_before;
 
@@ -78,6 +81,8 @@ module imd_scope_check
   scope_e                 tracked_scope_q;
   logic    [ WarpW-1:0]   tracked_warp_q;
   logic    [ Warps-1:0]   outstanding_q;
+  logic    [       1:0]   drain_phase_q;
+  logic    [       1:0]   inv_phase_q;
   logic    [ Warps-1:0]   completed;
   logic                   is_fence;
   logic                   is_release;
@@ -139,19 +144,40 @@ module imd_scope_check
     end
   end
 
+  // Step through the four phases of one handshake: raised while the acknowledge was low,
+  // acknowledged, then the acknowledge lowered
+  function automatic logic [1:0] next_phase(logic [1:0] phase, logic req, logic req_q,
+                                            logic ack_q, logic ack);
+    unique case (phase)
+      2'd0: return (req && !req_q && !ack_q) ? (ack ? 2'd2 : 2'd1) : 2'd0;
+      2'd1: return ack ? 2'd2 : 2'd1;
+      2'd2: return ack ? 2'd2 : 2'd3;
+      default: return 2'd3;
+    endcase
+  endfunction
+
+  // Follow the L1 acknowledges through a reset of the block, because the L1 is not reset with it
+  // and may still hold the acknowledge of an earlier handshake
+  always_ff @(posedge clk) begin
+    drain_ack_q <= l1_drain_ack_i;
+    inv_ack_q   <= l1_inv_ack_i;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flight_q            <= '0;
       before_q            <= '0;
       local_epoch_q       <= '0;
+      drain_req_q         <= 1'b0;
+      inv_req_q           <= 1'b0;
+      drain_phase_q       <= '0;
+      inv_phase_q         <= '0;
       local_head_q        <= '0;
       local_flight_q      <= '0;
       local_epoch_count_q <= '0;
       local_before_q      <= '0;
       reads_flight_q      <= '0;
       reads_before_q      <= '0;
-      drain_ack_q         <= 1'b0;
-      inv_ack_q           <= 1'b0;
       tracked_q           <= 1'b0;
       tracked_release_q   <= 1'b0;
       tracked_scope_q     <= ScopeBlock;
@@ -163,9 +189,9 @@ module imd_scope_check
 
       // Queue the epochs of local writes
       if (local_write_i) begin
-        local_epoch_q[3'(local_head_q + 3'(local_flight_q))] <= epoch_o;
+        local_epoch_q[RingW'(local_head_q + RingW'(local_flight_q))] <= epoch_o;
       end
-      local_head_q <= local_head_q + 3'(local_write_done_i);
+      local_head_q <= local_head_q + RingW'(local_write_done_i);
       local_flight_q <= local_flight_q + LocalW'(local_write_i) - LocalW'(local_write_done_i);
       for (int epoch = 0; epoch < 2; epoch++) begin
         local_epoch_count_q[epoch] <= local_epoch_count_q[epoch] +
@@ -181,8 +207,14 @@ module imd_scope_check
           reads_before_q - ReadsW'(read_done_i && reads_before_q != '0);
 
       // Follow the handshakes and the fences
-      drain_ack_q <= l1_drain_ack_i;
-      inv_ack_q <= l1_inv_ack_i;
+      drain_req_q <= l1_drain_req_o;
+      inv_req_q <= l1_inv_req_o;
+      drain_phase_q <= track ? '0 : next_phase(
+          drain_phase_q, l1_drain_req_o, drain_req_q, drain_ack_q, l1_drain_ack_i
+      );
+      inv_phase_q <= track ? '0 : next_phase(
+          inv_phase_q, l1_inv_req_o, inv_req_q, inv_ack_q, l1_inv_ack_i
+      );
       outstanding_q <= (outstanding_q & ~completed) |
           (cmd_valid_i ? (Warps'(1) << cmd_i.warp) : '0);
       if (track) begin
@@ -195,6 +227,16 @@ module imd_scope_check
       end
     end
   end
+
+  // Device scope needs a whole L1 handshake begun after the tracked fence, and a request rises
+  // only while its acknowledge is low
+  logic handshake_done;
+  logic requests_wait;
+
+  assign handshake_done = (tracked_scope_q != ScopeDevice) ||
+      ((tracked_release_q ? drain_phase_q : inv_phase_q) == 2'd3);
+  assign requests_wait = !(l1_drain_req_o && !drain_req_q && drain_ack_q) &&
+      !(l1_inv_req_o && !inv_req_q && inv_ack_q);
 
   // Writes of the tracked release still in flight in its scope, local ones always included
   logic writes_left;
@@ -333,6 +375,10 @@ module imd_scope_check
   assert property (@(posedge clk) !rst_n || idle_agrees);
   pending_agrees_f :
   assert property (@(posedge clk) !rst_n || pending_agrees);
+  requests_wait_f :
+  assert property (@(posedge clk) !rst_n || requests_wait);
+  device_fence_handshake_f :
+  assert property (@(posedge clk) !rst_n || !tracked_done || handshake_done);
 `else
   acks_legal_m :
   assert property (@(posedge clk) disable iff (!rst_n) acks_legal);
@@ -355,6 +401,10 @@ module imd_scope_check
   assert property (@(posedge clk) disable iff (!rst_n) quiet && quiet_q |-> idle_o);
   pending_agrees_a :
   assert property (@(posedge clk) disable iff (!rst_n) pending_agrees);
+  requests_wait_a :
+  assert property (@(posedge clk) disable iff (!rst_n) requests_wait);
+  device_fence_handshake_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tracked_done |-> handshake_done);
 `endif
 
 endmodule

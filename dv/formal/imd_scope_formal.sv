@@ -39,8 +39,8 @@ module imd_scope_formal
     input logic                cbar_release_i
 );
 
-  localparam int unsigned CountW = $clog2(Cfg.trackers + 8 + Copies + 1);
-  localparam int unsigned LocalW = $clog2(8 + 1);
+  localparam int unsigned CountW = $clog2(Cfg.trackers + LocalWrites + Copies + 1);
+  localparam int unsigned LocalW = $clog2(LocalWrites + 1);
 
   logic       started = 1'b0;
   logic       own_q;
