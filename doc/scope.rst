@@ -106,9 +106,10 @@ Counters
 ========
 
 ``imd_scope_count`` keeps one counter per epoch and physical destination,
-8 bits wide at 64 trackers, which covers every tracker, 8 local-port
-writes and 8 copies at once. A counter can rise and fall by up to three
-in one cycle. The unit only ever needs to know whether a counter is zero.
+7 bits wide at 64 trackers, which covers every tracker, the 9 local-port
+writes that the local port merge can hold and 8 copies at once. A counter
+can rise and fall by up to three in one cycle. The unit only ever needs to
+know whether a counter is zero.
 
 Local-port writes count against the own rank in the epoch current at
 their acceptance. The target performs them in acceptance order, and an
