@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 10
+depth 12
 
 [engines]
 smtbmc bitwuzla
