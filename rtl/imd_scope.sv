@@ -698,11 +698,9 @@ module imd_scope
   invalidate_only_for_device_a :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(l1_inv_req_o) |-> acq_active_device);
   drain_request_in_raise_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   l1_drain_req_o == (rel_state == RelL1Raise));
+  assert property (@(posedge clk) disable iff (!rst_n) l1_drain_req_o == (rel_state == RelL1Raise));
   invalidate_request_in_raise_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   l1_inv_req_o == (acq_state == AcqL1Raise));
+  assert property (@(posedge clk) disable iff (!rst_n) l1_inv_req_o == (acq_state == AcqL1Raise));
   done_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    done_valid_o && !done_ready_i |=> done_valid_o && $stable(
