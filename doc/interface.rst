@@ -1717,11 +1717,18 @@ scope unit by then, and an acquire that reaches it later waits for the
 next batch.
 
 A device-scope release batch raises ``l1_drain_req_o`` once its counts
-are zero, lowers it when ``l1_drain_ack_i`` is high, and completes when
-``l1_drain_ack_i`` is low again. A device-scope acquire batch does the
-same with ``l1_inv_req_o`` and ``l1_inv_ack_i`` after its loads have
-returned. One handshake serves every fence of a batch. Block and cluster
-scope never raise either request.
+are zero and ``l1_drain_ack_i`` is low, lowers it when ``l1_drain_ack_i``
+is high, and completes when ``l1_drain_ack_i`` is low again. A
+device-scope acquire batch does the same with ``l1_inv_req_o`` and
+``l1_inv_ack_i`` after its loads have returned. One handshake serves
+every fence of a batch. Block and cluster scope never raise either
+request.
+
+The L1 is not reset with the block. A reset lowers both requests at once,
+and after it a request rises only once its acknowledge has been seen
+low, so an acknowledge left high from before the reset is never taken
+for a new handshake. A request that a reset lowers before its
+acknowledge has risen must not be acknowledged afterwards.
 
 Apart from the time between an exit and the next launch (see `Block
 exit`_), ``exit_status_o`` shows the status that the next release would

@@ -135,7 +135,10 @@ becomes the active batch. The batch waits until the counters of the epoch
 it left are zero, for the own rank at block scope and for every rank
 otherwise, then runs the L1 drain handshake if any member has device
 scope, and sends one beat per member. Releases that arrive meanwhile
-collect for the next flip.
+collect for the next flip. Each L1 request rises only in a cycle after
+its acknowledge was sampled low (states ``RelL1Wait`` and ``AcqL1Wait``),
+because the L1 is not reset with the block and may still hold the
+acknowledge of a handshake from before a reset.
 
 The batch waits for the writes stamped with the epoch it left, and these
 can include writes accepted after its releases. The request agent stamps

@@ -759,10 +759,13 @@ proof.
        that the unit counted before it, in its scope, is acknowledged.
        An acquire completes only after every earlier load has returned.
        Every counter equals the writes in flight, so none underflows.
-       The unit is idle once nothing has been outstanding for two cycles
+       The unit is idle once nothing has been outstanding for two cycles.
+       An L1 request rises only while its acknowledge is low, and a
+       device-scope fence completes only after a whole handshake begun
+       after it
      - ``imd_scope``, 2 SMs, 32 trackers, warps 0 to 3
      - ``smtbmc bitwuzla``
-     - bounded, depth 10
+     - bounded, depth 12
    * - Two flits of one source, destination and channel leave on that
        output and channel, each exactly once and in order. With targets
        that free every entry at once, a flit leaves within 8 cycles

@@ -164,5 +164,5 @@ Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI 
 - `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` have run only on an earlier RTL.
 - Dependent integer atomics on one word run at about one per 1.7 cycles, below the one per cycle the target document states (`make test-target`, `forwarding`).
 - `make ci` takes 6,088 CPU-s, above the 6,000 that would keep a 2-core machine near half an hour; the largest remaining cost is the C++ compile of one copy of the node's code per SM in each top-level build (`make ci`).
-- The router (2 ports, depths 12 and 9) and scope unit (2 SMs, depth 10) proofs are bounded, because neither an unbounded proof nor a deeper check finished in minutes (`make formal`).
+- The router (2 ports, depths 12 and 9) and scope unit (2 SMs, depth 12) proofs are bounded, because neither an unbounded proof nor a deeper check finished in minutes. At depth 12 the scope proof first reaches nine local writes in flight, but not a release that completes over them (step 13) (`make formal`).
 - The pipeline model leaves out warp waves and the warp head's second candidate, lane sharing, merges, bulk data words, the response slots, the remote deficit and the ECC injection, and gives the scrub queue and the bulk update one slot each (`make model`).
