@@ -58,22 +58,30 @@ module imd_tb_issue
       issue_valid_o <= 1'b0;
       issue_beat_o  <= '0;
       driver_busy[Sm] = 1'b0;
+      command_taken[Sm] = 1'b0;
       gap    = 0;
       bubble = 0;
     end else begin
       automatic bit load_beat = 1'b0;
 
+      // Hand the instruction to the model with its command beat, which is when the port has
+      // accepted it; its data beats only complete the transfer
+      if (issue_valid_o && issue_ready_i && beat == 0) begin
+        issue_event_t event_entry;
+        command_cycle             = cycle;
+        event_entry.sm            = SmW'(Sm);
+        event_entry.in            = current;
+        event_entry.command_cycle = command_cycle;
+        issue_events.push_back(event_entry);
+        command_taken[Sm] = 1'b1;
+      end
+
       // Retire an accepted beat
       if (issue_valid_o && issue_ready_i) begin
-        if (beat == 0) command_cycle = cycle;
         if (beat == beats - 1) begin
-          issue_event_t event_entry;
-          event_entry.sm            = SmW'(Sm);
-          event_entry.in            = current;
-          event_entry.command_cycle = command_cycle;
-          issue_events.push_back(event_entry);
           if (response_beats(current.op, current.size) != 0) wpending[Sm][current.warp] = 1'b1;
           driver_busy[Sm] = 1'b0;
+          command_taken[Sm] = 1'b0;
           gap = (issue_gap_max[Sm] == 0) ? 0 : $urandom_range(issue_gap_max[Sm]);
         end else begin
           beat++;

@@ -28,6 +28,11 @@ package imd_tb_pkg;
   int unsigned lmem_rsp_ready_pct[Sms];
   int unsigned l1_delay_max;
 
+  // L1 model: cycles it holds an acknowledge before lowering it (0 for a random delay), and
+  // whether it keeps its state through a reset of the block, as an L1 outside the block does
+  int unsigned l1_ack_hold[Sms];
+  bit l1_keep_state;
+
   // Accepted transfers of the current cycle, applied to the model after the edge
   typedef struct packed {
     logic [SmW-1:0] sm;
@@ -66,6 +71,7 @@ package imd_tb_pkg;
   longint unsigned wissue_cycle[Sms][Warps];
   lexp_t lexp_q[Sms][$];
   bit driver_busy[Sms];
+  bit command_taken[Sms];
   bit lmem_busy[Sms];
 
   // APB transfers, served in order by the host model
@@ -138,6 +144,7 @@ package imd_tb_pkg;
       lexp_q[sm].delete();
       lmem_seen[sm].delete();
       driver_busy[sm] = 1'b0;
+      command_taken[sm] = 1'b0;
       lmem_busy[sm]   = 1'b0;
       for (int w = 0; w < Warps; w++) begin
         wpending[sm][w]   = 1'b0;
@@ -160,6 +167,8 @@ package imd_tb_pkg;
       lmem_rsp_ready_pct[sm] = 100;
     end
     l1_delay_max = 4;
+    l1_keep_state = 1'b0;
+    for (int sm = 0; sm < Sms; sm++) l1_ack_hold[sm] = 0;
   endfunction
 
   function automatic void tb_clear_stats();

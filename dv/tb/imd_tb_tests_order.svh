@@ -124,7 +124,8 @@ endfunction
 // Align the push counts after requests queued outside order_push
 function automatic void order_sync();
   for (int sm = 0; sm < Sms; sm++) begin
-    order_pushed[sm] = order_rec[sm].size() + issue_q[sm].size() + driver_busy[sm];
+    order_pushed[sm] = order_rec[sm].size() + issue_q[sm].size() +
+        (driver_busy[sm] && !command_taken[sm]);
     order_lpushed[sm] = order_lrec[sm].size() + lmem_q[sm].size() + lmem_busy[sm];
   end
 endfunction
