@@ -198,6 +198,19 @@ Test plan
      - Own-rank loads, stores and atomics and local reads and writes on
        the same 512 bytes, with both ports accepting freely
      - ``local_order``
+   * - Program order across ports under load
+     - One SM keeps its local port busy with warps of 1 to 32 lanes that
+       need several waves, on eight hot words, and issues own-rank loads,
+       stores and atomics on them back to back with wide instructions. A
+       load taken while the request agent still splits the instruction
+       before it, with local writes of its word 1 to 26 cycles later, and
+       a wide store taken in the same cycle as a local write of its word
+       right after a local read, behind 2 to 7 local warps of 4 to 16
+       waves. The test counts at the ports the command
+       beats taken behind a busy agent with a local request on their words
+       after them, and the local requests taken with an own-rank command
+       beat while an earlier one waits, and fails if either never happens
+     - ``own_order``
    * - Local against remote
      - Remote traffic and local whole-bank writes on the same banks, and
        remote loads and stores on 64 words that the owner's local port
@@ -307,6 +320,20 @@ Synchronization, copies and exit
        ``fence_device``, ``fence_backpressure``, ``fence_posted_error``,
        ``fence_idle``, ``fence_reset``, ``scope_release``,
        ``scope_acquire``, ``scope_posted``, ``release_mixed_wait``
+   * - L1 handshakes through a reset
+     - Device-scope fences whose acknowledges the L1 holds high through a
+       3-cycle reset of the block and lowers ``bank_rows`` + 400 cycles
+       after the requests fell. After the sweep and relaunch, a request
+       must not rise while its acknowledge is high, and each device fence
+       must complete after a whole handshake of its own that began after
+       the old acknowledge fell
+     - ``l1_reset``
+   * - Local writes after a block release
+     - A stream of local writes of 1 to 32 lanes, one per cycle and many
+       of several waves, right after a block release, with the local
+       response ready high, low for up to 120 cycles or at 30%, then
+       fences of every scope and a read back
+     - ``local_release``
    * - Cluster barrier
      - Release latency at 2, 4, 8 and 16 SMs with 1 and 16 warps, clusters
        of different sizes at once, an arrive waiting for pending writes,

@@ -59,7 +59,8 @@ endif
 # run on every build of the matrix but the 16-SM one, which runs the group "full" (the throughput
 # measurements) and the tests of TOP_FULL_ALSO. TOP_ONLY picks labels out of the list.
 TOP_CASES := dv/tests/cases/top_tests.txt
-TOP_FULL_ALSO := latency random order_mp order_sb order_iriw order_cbar order_txbar cbar_latency mcast16k copy_bandwidth copy_tile
+TOP_FULL_ALSO := latency random order_mp order_sb order_iriw order_cbar order_txbar cbar_latency mcast16k copy_bandwidth copy_tile \
+  own_order l1_reset local_release
 TOP_ONLY ?=
 top_cases = $(shell awk -v c=$(1) '!/^\#/ && NF >= 4 && $$4 == c {print $$1}' $(TOP_CASES))
 top_case_field = $(shell awk -v l=$(2) -v n=$(3) '!/^\#/ && $$1 == l {print $$n; exit}' $(TOP_CASES))

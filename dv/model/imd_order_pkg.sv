@@ -40,9 +40,12 @@ package imd_order_pkg;
   bit order_active;
 
   // Device-scope fences outstanding per SM, and the L1 handshakes seen
+  // A handshake is clean when its request rose with the acknowledge low
   typedef struct {
     longint raised;
     longint acked;
+    longint lowered;
+    bit     clean;
   } l1_handshake_t;
 
   int unsigned device_releases[MaxSms];

@@ -17,10 +17,16 @@ module imd_tb_l1
   int unsigned handshakes;
   longint raised;
   logic req_seen;
+  bit clean;
 
-  // Follow the request after a random delay at each phase
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  function automatic string kind();
+    return Invalidate ? "invalidate" : "drain";
+  endfunction
+
+  // Follow the request after a random delay at each phase. An L1 that keeps its state ignores
+  // the block's reset and finishes the handshake it was in.
+  always @(posedge clk) begin
+    if (!rst_n && !l1_keep_state) begin
       ack_o <= 1'b0;
       delay = 0;
       handshakes = 0;
@@ -28,10 +34,14 @@ module imd_tb_l1
     end else begin
       if (req_i && !req_seen) begin
         raised = cycle;
+        clean  = !ack_o;
+        if (ack_o) begin
+          tb_error($sformatf("SM %0d: L1 %s request rose while its acknowledge was still high",
+                             Sm, kind()));
+        end
         if (order_active && (Invalidate ? device_acquires[Sm] : device_releases[Sm]) == 0) begin
           tb_error($sformatf("SM %0d: L1 %s request raised with no device-scope %s outstanding",
-                             Sm, Invalidate ? "invalidate" : "drain",
-                             Invalidate ? "acquire" : "release"));
+                             Sm, kind(), Invalidate ? "acquire" : "release"));
         end
       end
       req_seen = req_i;
@@ -41,12 +51,19 @@ module imd_tb_l1
           if (req_i) begin
             l1_handshake_t done;
             handshakes++;
-            done.raised = raised;
-            done.acked  = cycle;
+            done.raised  = raised;
+            done.acked   = cycle;
+            done.lowered = Never;
+            done.clean   = clean;
             if (Invalidate) l1_invalidates[Sm].push_back(done);
             else l1_drains[Sm].push_back(done);
+          end else if (Invalidate && l1_invalidates[Sm].size() != 0) begin
+            l1_invalidates[Sm][$].lowered = cycle;
+          end else if (!Invalidate && l1_drains[Sm].size() != 0) begin
+            l1_drains[Sm][$].lowered = cycle;
           end
           delay = (l1_delay_max == 0) ? 0 : $urandom_range(l1_delay_max);
+          if (req_i && l1_ack_hold[Sm] != 0) delay = l1_ack_hold[Sm];
         end else begin
           delay--;
         end

@@ -739,6 +739,7 @@ module imd_tb_top;
   `include "imd_tb_tests_order.svh"
   `include "imd_tb_tests_cover.svh"
   `include "imd_tb_tests_hold.svh"
+  `include "imd_tb_tests_own.svh"
 
   // Test selection
   // Assertions watch the design only from the first reset on, because before it every register
