@@ -11,8 +11,7 @@ bit own_watch;
 bit own_command_next;
 int unsigned own_beats_left;
 int unsigned own_flits;
-longint own_prev_last;
-int unsigned own_prev_flits;
+longint own_agent_free;
 longint own_taken;
 longint own_answered;
 longint own_command_cycle;
@@ -62,8 +61,7 @@ always @(posedge clk) begin
   if (!rst_n || !own_watch) begin
     own_command_next = 1'b1;
     own_beats_left = 0;
-    own_prev_last = -1000;
-    own_prev_flits = 0;
+    own_agent_free = 0;
     own_taken = 0;
     own_answered = 0;
     own_busy_cycle = -1000;
@@ -111,17 +109,16 @@ always @(posedge clk) begin
       if (own_command_next) begin
         own_flits = own_beat_flits(issue_beat[sm], node[sm].rank, own_command_words);
         if (verbose) begin
-          tb_note($sformatf("command %s warp %0d, %0d flits, %0d own words, %0d cycles after the last beat of %0d flits",
+          tb_note($sformatf("command %s warp %0d, %0d flits, %0d own words, agent busy for %0d cycles",
                             issue_beat[sm].cmd.op.name(), issue_beat[sm].cmd.warp, own_flits,
-                            own_command_words.size(), longint'(cycle) - own_prev_last,
-                            own_prev_flits));
+                            own_command_words.size(), own_agent_free - longint'(cycle)));
         end
         own_command_cycle = cycle;
         own_command_warp = issue_beat[sm].cmd.warp;
         own_beats_left = data_beats(issue_beat[sm].cmd.op, issue_beat[sm].cmd.amo,
                                     issue_beat[sm].cmd.size);
         if (own_command_words.size() != 0) begin
-          if (longint'(cycle) - own_prev_last < longint'(own_prev_flits)) begin
+          if (longint'(cycle) < own_agent_free) begin
             own_busy++;
             own_busy_cycle = cycle;
             own_busy_words = own_command_words;
@@ -136,10 +133,11 @@ always @(posedge clk) begin
       end else begin
         own_beats_left--;
       end
+      // The agent splits one flit per cycle once an instruction's last beat is in
       own_command_next = own_beats_left == 0;
       if (own_command_next) begin
-        own_prev_last  = cycle;
-        own_prev_flits = own_flits;
+        own_agent_free = (own_agent_free > longint'(cycle)) ? own_agent_free : longint'(cycle);
+        own_agent_free += own_flits;
       end
     end
     if (lmem_rsp_valid[sm] && lmem_rsp_ready[sm]) own_answered++;
@@ -180,7 +178,7 @@ function automatic instr_t own_wide(int unsigned sm, op_e op, int unsigned rank,
 endfunction
 
 // Loads, stores and atomics of a few lanes on the hot words, pairs aligned to 8 bytes
-function automatic instr_t own_short(int unsigned sm, int unsigned hot[$]);
+function automatic instr_t own_short(int unsigned sm, int unsigned hot[$], int unsigned rank);
   int unsigned pick = $urandom_range(99);
   op_e op = (pick < 40) ? OpLoad : (pick < 75) ? OpStore : OpAtomic;
   int unsigned size = (op == OpAtomic) ? $urandom_range(3, 2) : $urandom_range(3);
@@ -194,7 +192,7 @@ function automatic instr_t own_short(int unsigned sm, int unsigned hot[$]);
     int unsigned lane = $urandom_range(Lanes - 1);
     int unsigned pair = hot[$urandom_range(hot.size() - 1)] & ~1;
     in.active[lane] = 1'b1;
-    in.lane_addr[lane] = cluster_addr(node[sm].rank, 4 * pair + bytes * $urandom_range(8 / bytes - 1));
+    in.lane_addr[lane] = cluster_addr(rank, 4 * pair + bytes * $urandom_range(8 / bytes - 1));
   end
   return in;
 endfunction
@@ -240,20 +238,29 @@ task automatic own_skid_case(int unsigned sm);
   local_and_wait(sm, start_value);
   tb_note($sformatf("SM %0d: load of rank %0d offset 5830 behind a busy agent, local writes of word 160C after it",
                     sm, rank));
-  for (int variant = 0; variant < 5; variant++) begin
+  for (int variant = 0; variant < 4; variant++) begin
     for (int delay = 0; delay < 48; delay++) begin
-      instr_t busy = own_wide(sm, OpLoad, own_peer(sm), 'h3000, 32);
-      instr_t load = new_instr(sm, OpLoad, 2);
+      instr_t first = own_wide(sm, OpLoad, own_peer(sm), 'h3000, 32);
+      instr_t second;
+      instr_t load;
       lmem_req_t other = '0;
       lmem_req_t hit = '0;
       longint start = cycle;
+
+      // Two instructions ahead of the load keep the agent busy: the first is split while the
+      // second waits to be split
       case (variant)
-        1: busy = own_wide(sm, OpStore, own_peer(sm), 'h3400, 32);
-        2: busy = own_wide(sm, OpLoad, rank, 'h3800, 16 + delay % 17);
-        3: for (int l = 0; l < 16; l++) busy.lane_addr[l][AddrW-1-:RankW] = RankW'(rank);
-        4: for (int l = 16; l < 32; l++) busy.lane_addr[l][AddrW-1-:RankW] = RankW'(rank);
-        default: ;
+        0: second = own_wide(sm, OpLoad, own_peer(sm), 'h3400, 32);
+        1: begin
+          first = own_wide(sm, OpStore, own_peer(sm), 'h3000, 32);
+          second = own_wide(sm, OpStore, own_peer(sm), 'h3400, 16);
+        end
+        2: second = own_wide(sm, OpLoad, own_peer(sm), 'h3400, 1);
+        default: begin
+          second = own_wide(sm, OpLoad, rank, 'h3800, 16 + delay % 17);
+        end
       endcase
+      load = new_instr(sm, OpLoad, 2);
       load.active = 32'h1 << 5;
       load.lane_addr[5] = cluster_addr(rank, 'h5830);
       other.write = 1'b1;
@@ -268,7 +275,8 @@ task automatic own_skid_case(int unsigned sm);
       hit.word[0] = WordOffsetW'(word);
       hit.byte_en[0] = 4'h1;
       hit.data[0] = 32'(8'ha0 + delay);
-      issue_q[sm].push_back(busy);
+      issue_q[sm].push_back(first);
+      issue_q[sm].push_back(second);
       issue_q[sm].push_back(load);
 
       // Count from the edge that takes the load: a push before it presents the local request in
@@ -369,6 +377,7 @@ task automatic own_stream(int unsigned sm, int unsigned count);
   end
   tb_note($sformatf("SM %0d: %0d instructions and local warps on 8 hot words", sm, count));
   for (int i = 0; i < int'(count); i++) begin
+    // A wide instruction, one to a peer, then own-rank ones that queue behind them
     case (i % 4)
       0: begin
         instr_t in = own_wide(sm, $urandom_range(1) ? OpLoad : OpStore,
@@ -381,7 +390,15 @@ task automatic own_stream(int unsigned sm, int unsigned count);
         end
         issue_q[sm].push_back(in);
       end
-      default: issue_q[sm].push_back(own_short(sm, hot));
+      1: begin
+        if ($urandom_range(1)) begin
+          issue_q[sm].push_back(own_wide(sm, $urandom_range(1) ? OpLoad : OpStore, own_peer(sm),
+                                         'h3400 + 256 * $urandom_range(3), $urandom_range(32, 1)));
+        end else begin
+          issue_q[sm].push_back(own_short(sm, hot, own_peer(sm)));
+        end
+      end
+      default: issue_q[sm].push_back(own_short(sm, hot, node[sm].rank));
     endcase
     lmem_q[sm].push_back(own_local(hot, base, 12, own_lanes()));
     if (i % 3 == 0) lmem_q[sm].push_back(own_local(hot, base, 12, own_lanes()));
