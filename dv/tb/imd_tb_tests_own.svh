@@ -14,8 +14,6 @@ int unsigned own_flits;
 longint own_agent_free;
 longint own_taken;
 longint own_answered;
-longint own_command_cycle;
-int unsigned own_command_warp;
 longint own_busy_cycle;
 bit own_busy_words[int unsigned];
 bit own_command_words[int unsigned];
@@ -66,7 +64,6 @@ always @(posedge clk) begin
     own_answered = 0;
     own_busy_cycle = -1000;
     own_same_cycle = -1000;
-    own_command_cycle = -1;
   end else begin
     automatic int unsigned sm = own_sm;
     automatic bit local_take = lmem_req_valid[sm] && lmem_req_ready[sm];
@@ -113,8 +110,6 @@ always @(posedge clk) begin
                             issue_beat[sm].cmd.op.name(), issue_beat[sm].cmd.warp, own_flits,
                             own_command_words.size(), own_agent_free - longint'(cycle)));
         end
-        own_command_cycle = cycle;
-        own_command_warp = issue_beat[sm].cmd.warp;
         own_beats_left = data_beats(issue_beat[sm].cmd.op, issue_beat[sm].cmd.amo,
                                     issue_beat[sm].cmd.size);
         if (own_command_words.size() != 0) begin
