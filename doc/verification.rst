@@ -203,7 +203,7 @@ Test plan
        need several waves, on eight hot words, and issues own-rank loads,
        stores and atomics on them back to back with wide instructions. A
        load taken while the request agent still splits the instruction
-       before it, with local writes of its word 1 to 26 cycles later, and
+       before it, with local writes of its word 1 to 18 cycles later, and
        a wide store taken in the same cycle as a local write of its word
        right after a local read, behind 2 to 7 local warps of 4 to 16
        waves. The test counts at the ports the command

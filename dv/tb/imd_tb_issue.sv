@@ -74,12 +74,12 @@ module imd_tb_issue
         event_entry.command_cycle = command_cycle;
         issue_events.push_back(event_entry);
         command_taken[Sm] = 1'b1;
+        if (response_beats(current.op, current.size) != 0) wpending[Sm][current.warp] = 1'b1;
       end
 
       // Retire an accepted beat
       if (issue_valid_o && issue_ready_i) begin
         if (beat == beats - 1) begin
-          if (response_beats(current.op, current.size) != 0) wpending[Sm][current.warp] = 1'b1;
           driver_busy[Sm] = 1'b0;
           command_taken[Sm] = 1'b0;
           gap = (issue_gap_max[Sm] == 0) ? 0 : $urandom_range(issue_gap_max[Sm]);

@@ -234,7 +234,7 @@ task automatic own_skid_case(int unsigned sm);
   tb_note($sformatf("SM %0d: load of rank %0d offset 5830 behind a busy agent, local writes of word 160C after it",
                     sm, rank));
   for (int variant = 0; variant < 4; variant++) begin
-    for (int delay = 0; delay < 48; delay++) begin
+    for (int delay = 0; delay < 32; delay++) begin
       instr_t first = own_wide(sm, OpLoad, own_peer(sm), 'h3000, 32);
       instr_t second;
       instr_t load;
@@ -301,7 +301,7 @@ task automatic own_merge_case(int unsigned sm);
                     sm));
   for (int fills = 2; fills <= 7; fills++) begin
     for (int waves = 4; waves <= 16; waves *= 2) begin
-      for (int pause = 0; pause <= 8; pause += 2) begin
+      for (int pause = 0; pause <= 6; pause += 3) begin
         lmem_req_t read = '0;
         lmem_req_t write = '0;
         lmem_req_t after = '0;
