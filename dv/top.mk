@@ -62,7 +62,8 @@ endif
 # outside CI. TOP_ONLY picks labels out of the list.
 TOP_CASES := dv/tests/cases/top_tests.txt
 TOP_FULL_CONFIG := 16sm_256k
-TOP_FULL_ALSO := latency random order_mp order_sb order_iriw order_cbar order_txbar cbar_latency mcast16k copy_bandwidth copy_tile
+TOP_FULL_ALSO := latency random order_mp order_sb order_iriw order_cbar order_txbar cbar_latency mcast16k copy_bandwidth copy_tile \
+  own_order l1_reset local_release
 TOP_ONLY ?=
 top_cases = $(shell awk -v c=$(1) '!/^\#/ && NF >= 4 && $$4 == c {print $$1}' $(TOP_CASES))
 top_every_case = $(shell awk '!/^\#/ && NF >= 4 {print $$1}' $(TOP_CASES))
