@@ -578,6 +578,49 @@ module imd_req_agent
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> gather_buf == $past(select_buf));
   copy_done_counted_a :
   assert property (@(posedge clk) disable iff (!rst_n) copy_done |-> copies_open != '0);
+
+  // Find the command beats that reach this node's memory, from the rank map
+  function automatic logic beat_reaches_own(op_e op, logic [Lanes-1:0] active,
+                                            logic [AddrW-1:0] addr, logic [BeatBits-1:0] data);
+    logic [RankW-1:0] rank;
+    logic             own;
+    own = (op == OpTxbarWait);
+    if (is_txbar(op)) begin
+      rank = addr_rank(addr);
+      own  = (node_cfg_i.rank_map[rank] == node_id_i) && ((RankW + 1)'(rank) < node_cfg_i.size);
+    end else if (is_memory(op)) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        rank = addr_rank(data[32*lane+:AddrW]);
+        own = own || (active[lane] && (node_cfg_i.rank_map[rank] == node_id_i) &&
+            ((RankW + 1)'(rank) < node_cfg_i.size));
+      end
+    end
+    return own;
+  endfunction
+
+  // A command beat with own-rank lanes closes the local port from the cycle after its
+  // acceptance, also while it waits in the skid register, and every own-rank flit or wait is
+  // offered to the target only after a cycle of hold, in which the merge took nothing
+  logic skid_reaches_own;
+  logic issue_reaches_own;
+
+  assign skid_reaches_own = skid_valid_q && command_next && beat_reaches_own(
+      skid_beat_q.cmd.op, skid_beat_q.cmd.active, skid_beat_q.cmd.addr, skid_beat_q.data
+  );
+  assign issue_reaches_own = issue_take && command_next && beat_reaches_own(
+      issue_beat_i.cmd.op, issue_beat_i.cmd.active, issue_beat_i.cmd.addr, issue_beat_i.data
+  );
+
+  own_beat_in_skid_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_reaches_own |-> own_hold_o);
+  own_beat_taken_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_reaches_own |=> own_hold_o);
+  own_flit_after_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n) own_valid_o |-> $past(own_hold_o));
+  wait_after_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n) side_valid_o[SideWait] |-> $past(
+      own_hold_o
+  ));
 `endif
 
 endmodule
