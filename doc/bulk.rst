@@ -148,8 +148,12 @@ Local port and request link
 ``imd_lmem_mux`` merges the SM's local port and the packet reads into the
 target's local port, rotating when both wait, and keeps an owner FIFO so
 each response goes back to its requester in order. Both requesters wait
-while an own-rank flit is between the ports, and neither is accepted while
-the owner FIFO is full. The FIFO holds one entry for each cycle of the
+while the request agent's own-rank hold (``own_hold_o``) is high, and
+neither is accepted while the owner FIFO is full. Packet reads are not
+bound to acceptance order, because a copy is ordered only through its
+completion, but they share the hold, and an own-rank flit or wait enters
+the target's local queue only behind every packet read that the merge
+still holds. The FIFO holds one entry for each cycle of the
 local round trip (``LocalRoundTrip`` in ``imd_pkg``) and one more,
 because a response frees its entry only in the next cycle. The round trip
 runs from the merge taking a request to the target's response. It is six

@@ -85,18 +85,29 @@ credit pulse on ``net_credit_o`` returns one credit in the next cycle.
 The local queue holds, in acceptance order, local-port warps, barrier
 waits and own-rank flits. It has four entries, one of them a register at
 its head. The local port, the wait port and the own-rank port are ready
-together, from a register, while the queue holds at most one entry, so
-each of them can be accepted in the same cycle. Requests accepted in one
-cycle are queued in this order: the local port, then the wait, then the
-own-rank flit. The request agent queues every own-rank flit older than a
-wait before it offers the wait, so an own-rank flit offered beside a wait
-is younger. The local queue serves one kind of entry at a time: an
+from registers while the queue holds at most one entry, so each of them
+can be accepted in the same cycle. Requests accepted in one cycle are
+queued in this order: the local port, then the wait, then the own-rank
+flit. The request agent queues every own-rank flit older than a wait
+before it offers the wait, so an own-rank flit offered beside a wait is
+younger. The local queue serves one kind of entry at a time: an
 own-rank flit goes to its flit head, a warp to the warp head and a wait
 to the barrier engine. Own-rank flits follow each other as they do on the
 channels, and warps follow each other through the warp head. Any other
 entry starts only when the one before it has retired, and an entry
 behind a warp starts in the cycle after the warp head is empty, because
 that condition comes from the warp head's registers.
+
+The local port merge in front of ``lmem_req_i`` holds up to two
+requests, and ``lmem_req_behind_i`` is high while a second one waits
+behind the one offered. The request agent closes the merge from the
+cycle after it accepts an instruction with own-rank lanes or a wait, and
+offers each own-rank flit or wait only after a cycle of that hold, so
+every request in the merge is older than it. The wait and own-rank ports
+are therefore ready only in a cycle in which at most one request waits in
+the merge, and that request is taken in the same cycle, ahead of them.
+Their ready register is loaded while ``lmem_req_behind_i`` is low or
+while the local port takes the first of two requests.
 
 Each queue is served in order from its head. A head retires in the cycle
 in which its last word is granted, and the next entry moves up in the

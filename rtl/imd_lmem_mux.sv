@@ -30,6 +30,7 @@ module imd_lmem_mux #(
   output logic      target_req_valid_o,
   input  logic      target_req_ready_i,
   output lmem_req_t target_req_o,
+  output logic      target_req_behind_o,
   input  logic      target_rsp_valid_i,
   output logic      target_rsp_ready_o,
   input  lmem_rsp_t target_rsp_i
@@ -166,6 +167,10 @@ module imd_lmem_mux #(
     .count_o(rsp_count)
   );
 
+  // Tell the target that a second request waits behind the one offered. The target takes an
+  // own-rank flit or a wait only while none does, so the flit follows every request queued here.
+  assign target_req_behind_o = (out_count > 2'd1);
+
   // Steer the responses; the bulk engine takes every response at once
   assign sm_rsp_valid_o = rsp_valid && !rsp_entry.bulk;
   assign sm_rsp_o = rsp_entry.rsp;
@@ -173,10 +178,12 @@ module imd_lmem_mux #(
   assign bulk_rsp_o = rsp_entry.rsp;
   assign rsp_ready = rsp_entry.bulk || sm_rsp_ready_i;
 
-  logic unused_counts;
-  assign unused_counts = ^{out_count, rsp_count};
+  logic unused_rsp_count;
+  assign unused_rsp_count = ^rsp_count;
 
 `ifndef SYNTHESIS
+  behind_only_with_request_a :
+  assert property (@(posedge clk) disable iff (!rst_n) target_req_behind_o |-> target_req_valid_o);
   owner_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) target_rsp_valid_i |-> owner_valid);
   no_grant_while_held_a :

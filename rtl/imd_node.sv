@@ -135,6 +135,7 @@ module imd_node
   logic [Copies-1:0]       copy_start;
   logic                    target_lmem_valid;
   lmem_req_t               target_lmem_req;
+  logic                    target_lmem_behind;
   logic                    target_lmem_rsp_valid;
   logic                    target_lmem_rsp_ready;
   lmem_rsp_t               target_lmem_rsp;
@@ -229,6 +230,7 @@ module imd_node
     .lmem_req_valid_i(target_lmem_valid),
     .lmem_req_ready_o(target_lmem_ready),
     .lmem_req_i(target_lmem_req),
+    .lmem_req_behind_i(target_lmem_behind),
     .lmem_rsp_valid_o(target_lmem_rsp_valid),
     .lmem_rsp_ready_i(target_lmem_rsp_ready),
     .lmem_rsp_o(target_lmem_rsp),
@@ -275,6 +277,7 @@ module imd_node
     .target_req_valid_o(target_lmem_valid),
     .target_req_ready_i(target_lmem_ready),
     .target_req_o(target_lmem_req),
+    .target_req_behind_o(target_lmem_behind),
     .target_rsp_valid_i(target_lmem_rsp_valid),
     .target_rsp_ready_o(target_lmem_rsp_ready),
     .target_rsp_i(target_lmem_rsp)
@@ -433,6 +436,26 @@ module imd_node
   rsp_dest_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rsp_out_valid_o |-> int'(rsp_out_flit_o.dest) < Sms);
+
+  // Own-rank flits and waits enter the local queue behind every request the merge took before
+  // them. The merge takes nothing in the cycle before either is offered, and the target takes
+  // either only with the merge's last request.
+  logic merge_push;
+  logic own_offered;
+  logic own_entered;
+
+  assign merge_push = (lmem_req_valid_i && lmem_req_ready_o) ||
+      (bulk_read_valid && bulk_read_ready);
+  assign own_offered = own_valid || side_valid[SideWait];
+  assign own_entered = (own_valid && own_ready) || (side_valid[SideWait] && side_ready[SideWait]);
+
+  merge_closed_before_own_a :
+  assert property (@(posedge clk) disable iff (!rst_n) own_offered |-> !$past(merge_push));
+  own_behind_merge_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   own_entered |-> !target_lmem_behind &&
+                   (!target_lmem_valid || target_lmem_ready));
+
   for (genvar unit = 0; unit < SideUnits; unit++) begin : g_side_a
     side_done_single_beat_a :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -26,6 +26,7 @@ module imd_target_ingress
     input  logic                           lmem_req_valid_i,
     output logic                           lmem_req_ready_o,
     input  lmem_req_t                      lmem_req_i,
+    input  logic                           lmem_req_behind_i,
     input  logic                           wait_valid_i,
     output logic                           wait_ready_o,
     input  issue_cmd_t                     wait_i,
@@ -63,6 +64,8 @@ module imd_target_ingress
 
   // Local queue: the head register and up to three entries behind it
   logic                                            local_accept;
+  logic                                            own_accept;
+  logic                                            local_room;
   logic         [ LocalPorts-1:0]                  port_valid;
   logic         [ LocalPorts-1:0]                  local_push;
   logic                                            local_empty;
@@ -150,14 +153,16 @@ module imd_target_ingress
     end
   end
 
-  // The three local ports are ready together, from a register, while the queue holds at most one
-  // entry. Requests accepted in one cycle are queued in the order local port, wait, own-rank flit.
-  // The request agent queues every own-rank flit older than a wait before it offers the wait, so
-  // an own-rank flit accepted with a wait is younger.
+  // The three local ports are ready from registers while the queue holds at most one entry.
+  // Requests accepted in one cycle are queued in the order local port, wait, own-rank flit. The
+  // request agent queues every own-rank flit older than a wait before it offers the wait, so an
+  // own-rank flit accepted with a wait is younger. Every request in the local port merge is older
+  // than an offered wait or own-rank flit, because the agent closes the merge for a cycle before
+  // it offers either, so those two ports wait until at most one request is left in the merge.
   assign lmem_req_ready_o = local_accept;
-  assign wait_ready_o = local_accept;
-  assign own_ready_o = local_accept;
-  assign port_valid = {own_valid_i, wait_valid_i, lmem_req_valid_i};
+  assign wait_ready_o = own_accept;
+  assign own_ready_o = own_accept;
+  assign port_valid = {own_valid_i && own_accept, wait_valid_i && own_accept, lmem_req_valid_i};
   assign local_push = port_valid & {LocalPorts{local_accept}};
 
   always_comb begin
@@ -217,6 +222,7 @@ module imd_target_ingress
   assign local_count_next = LocalCountW'(local_valid_next) + LocalCountW'($countones(
       behind_valid_next
   ));
+  assign local_room = (init_done_i || init_ending_i) && local_count_next <= LocalCountW'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,11 +230,13 @@ module imd_target_ingress
       local_empty   <= 1'b1;
       behind_valid  <= '0;
       local_accept  <= 1'b0;
+      own_accept    <= 1'b0;
     end else begin
       local_valid_o <= local_valid_next;
       local_empty   <= !local_valid_next;
       behind_valid  <= behind_valid_next;
-      local_accept  <= (init_done_i || init_ending_i) && local_count_next <= LocalCountW'(1);
+      local_accept  <= local_room;
+      own_accept    <= local_room && (!lmem_req_behind_i || local_accept);
     end
   end
 
@@ -251,6 +259,12 @@ module imd_target_ingress
   assign empty_o = empty;
 
 `ifndef SYNTHESIS
+  own_accept_within_local_a :
+  assert property (@(posedge clk) disable iff (!rst_n) own_accept |-> local_accept);
+  own_after_older_local_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (own_valid_i && own_ready_o) || (wait_valid_i && wait_ready_o) |->
+                   !lmem_req_behind_i);
   ingress_no_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(fifo_push[ChannelOrdered] && int'(fifo_count[ChannelOrdered]) == FifoDepth

@@ -48,6 +48,7 @@ module imd_xstart_target_tb;
       .lmem_req_valid_i  (1'b0),
       .lmem_req_ready_o  (lmem_req_ready_o),
       .lmem_req_i        ('0),
+      .lmem_req_behind_i (1'b0),
       .lmem_rsp_valid_o  (lmem_rsp_valid_o),
       .lmem_rsp_ready_i  (1'b1),
       .lmem_rsp_o        (),

@@ -112,6 +112,7 @@ module imd_target_tb;
       .lmem_req_valid_i(lmem_req_valid),
       .lmem_req_ready_o(lmem_req_ready),
       .lmem_req_i(lmem_req),
+      .lmem_req_behind_i(1'b0),
       .lmem_rsp_valid_o(lmem_rsp_valid),
       .lmem_rsp_ready_i(lmem_rsp_ready),
       .lmem_rsp_o(lmem_rsp),
