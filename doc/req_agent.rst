@@ -90,11 +90,13 @@ node places no logic between the agent and its neighbors.
        operation, warp, warp mask and status.
    * - ``own_hold_o``
      - The OR of the coalescer's and the send stage's own-rank
-       registers. It is set in the cycle after the issue port accepts a
-       command beat with own-rank lanes or a barrier wait, also while
-       that beat waits in the skid register, and falls one cycle after
-       the last own-rank flit has entered the local queue, or in the
-       cycle after the target has taken the wait.
+       registers, the skid register's own-rank flag and the flag of
+       barrier waits not yet taken by the target. It is set in the cycle
+       after the issue port accepts a command beat with own-rank lanes
+       or a barrier wait, also while that beat waits in the skid
+       register, and falls one cycle after the last own-rank flit has
+       entered the local queue, or in the cycle after the target has
+       taken the wait.
    * - ``idle_o``
      - The AND of every part's idle register. A beat or completion taken
        in a cycle clears it for the next, because work enters the agent
@@ -126,15 +128,16 @@ register are empty, so every earlier write has been counted. Own-rank
 flits, barrier waits and the local port keep acceptance order, because
 ``own_hold_o`` stays high from the cycle after the instruction's command
 beat is accepted until the target has taken its last own-rank flit or
-its wait. The coalescer decides this from the beat at its port, which
-the issue port has already accepted, so a beat that waits in the skid
-register holds the local port too. The hold covers only beats with a
-lane whose rank maps to this node, failing lanes included, so other
-beats in the skid register leave the local port open. Every own-rank
-flit and wait is therefore offered after at least one cycle of hold, in
-which the local port merge took nothing, and the target takes it only
-behind every request still queued in the merge (see the local queue in
-the target's document).
+its wait. A beat that waits in the skid register keeps an own-rank flag,
+decided at acceptance from the rank map, until the coalescer takes it and
+raises its own register. The flag is set only for beats with a lane whose
+rank maps to this node, failing lanes included, so other beats in the
+skid register leave the local port open. Barrier waits are counted from
+acceptance until the target takes them. Every own-rank flit and wait is
+therefore offered after at least one cycle of hold, in which the local
+port merge took nothing, and the target takes it only behind every
+request still queued in the merge (see the local queue in the target's
+document).
 
 Storage
 =======

@@ -470,8 +470,70 @@ module imd_req_agent
       .busy_dest_o       (busy_dest_o)
   );
 
-  // Hold the local port from the coalescer's register and the own-rank flits still in the send
-  // stage. Both terms come from registers, one cycle after the events that set them.
+  // Find the command beats with own-rank lanes at the issue port. A failing lane counts too, so
+  // the flag covers every lane that the coalescer may send to this node.
+  localparam int unsigned WaitCountW = 3;
+
+  logic [    MaxSms-1:0] own_rank;
+  logic                  issue_own;
+  logic                  skid_own_q;
+  logic                  wait_taken;
+  logic                  wait_done;
+  logic [WaitCountW-1:0] waits_open;
+  logic [WaitCountW-1:0] waits_open_d;
+  logic                  wait_open_q;
+
+  always_comb begin
+    issue_own = 1'b0;
+    if (is_txbar(issue_beat_i.cmd.op)) begin
+      issue_own = own_rank[addr_rank(issue_beat_i.cmd.addr)];
+    end else if (is_memory(issue_beat_i.cmd.op)) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        issue_own = issue_own || (issue_beat_i.cmd.active[lane] &&
+                                  own_rank[addr_rank(issue_beat_i.data[32*lane+:AddrW])]);
+      end
+    end
+  end
+
+  // Keep the flag with a beat that waits in the skid register. The coalescer raises its own hold
+  // once it takes the beat, so the local port stays closed from the cycle after acceptance.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_rank   <= '0;
+      skid_own_q <= 1'b0;
+    end else begin
+      for (int rank = 0; rank < MaxSms; rank++) begin
+        own_rank[rank] <= (node_cfg_i.rank_map[rank] == node_id_i) &&
+            ((RankW + 1)'(rank) < node_cfg_i.size);
+      end
+      if (issue_take && !beat_ready) begin
+        skid_own_q <= command_next && issue_own;
+      end else if (!skid_valid_d) begin
+        skid_own_q <= 1'b0;
+      end
+    end
+  end
+
+  // Count barrier waits from acceptance until the target takes them. A wait reads its barrier
+  // through the local queue, so it closes the local port like an own-rank access. The skid
+  // register, both staging buffers and the side register hold at most four.
+  assign wait_taken = issue_take && command_next && (issue_beat_i.cmd.op == OpTxbarWait);
+  assign wait_done = side_valid_o[SideWait] && side_ready_i[SideWait];
+  assign waits_open_d = waits_open + WaitCountW'(wait_taken) - WaitCountW'(wait_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waits_open  <= '0;
+      wait_open_q <= 1'b0;
+    end else begin
+      waits_open  <= waits_open_d;
+      wait_open_q <= (waits_open_d != '0);
+    end
+  end
+
+  // Hold the local port from the coalescer's register, the own-rank flits still in the send
+  // stage, the skid register's flag and the open waits. Every term comes from a register, one
+  // cycle after the event that sets it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       own_inside_q <= 1'b0;
@@ -480,7 +542,7 @@ module imd_req_agent
     end
   end
 
-  assign own_hold_o = own_hold || own_inside_q;
+  assign own_hold_o = own_hold || own_inside_q || skid_own_q || wait_open_q;
 
   // Report loads and atomics to the scope unit as they start
   always_ff @(posedge clk or negedge rst_n) begin
@@ -600,7 +662,7 @@ module imd_req_agent
 
   // A command beat with own-rank lanes closes the local port from the cycle after its
   // acceptance, also while it waits in the skid register, and every own-rank flit or wait is
-  // offered to the target only after a cycle of hold, in which the merge took nothing
+  // offered to the target only after a cycle of hold, in which the local port took nothing
   logic skid_reaches_own;
   logic issue_reaches_own;
 
@@ -621,6 +683,10 @@ module imd_req_agent
   assert property (@(posedge clk) disable iff (!rst_n) side_valid_o[SideWait] |-> $past(
       own_hold_o
   ));
+  waits_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) waits_open <= WaitCountW'(4));
+  wait_done_counted_a :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_done |-> waits_open != '0);
 `endif
 
 endmodule

@@ -156,9 +156,7 @@ module imd_req_coalesce
       in_layout = LayoutQuad;
     end
     in_own = 1'b0;
-    if (in_cmd.op == OpTxbarWait) begin
-      in_own = 1'b1;
-    end else if (is_txbar(in_cmd.op)) begin
+    if (is_txbar(in_cmd.op)) begin
       in_own = own_rank[addr_rank(in_cmd.addr)];
     end else if (is_memory(in_cmd.op)) begin
       for (int lane = 0; lane < Lanes; lane++) begin
@@ -621,22 +619,13 @@ module imd_req_coalesce
   logic unused_launch;
   assign unused_launch = ^{node_cfg_i.live, node_cfg_i.rank, node_cfg_i.warps, node_cfg_i.cluster};
 
-  // Register the local port hold. A command beat at this port has already been accepted by the
-  // agent's issue port, so the hold rises in the cycle after the beat with own-rank lanes is
-  // presented, whether it is taken or waits in the skid register. A wait counts as own-rank until
-  // the target takes it. The send stage adds the flits it still holds.
-  logic own_presented;
-  logic wait_offered;
-
-  assign own_presented = issue_valid_i && !filling && in_own;
-  assign wait_offered  = side_valid_o[SideWait] && !side_ready_i;
-
+  // Register the local port hold. It rises in the cycle after a command beat with own-rank lanes
+  // is accepted, and the send stage adds the flits it still holds.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       own_hold_o <= 1'b0;
     end else begin
-      own_hold_o <= (buf_own != '0) || (gather_valid_i && gather_own_i) || own_presented ||
-          wait_offered;
+      own_hold_o <= (buf_own != '0) || (gather_valid_i && gather_own_i) || (command_beat && in_own);
     end
   end
 
