@@ -157,24 +157,24 @@ prints its progress and ends with one line ``PASS <test> <config>`` or
    * - ``16sm_256k``
      - 16 SMs, 256 KiB, 32 banks, 64 trackers, all features (the default
        build)
-     - 14 in ``make test-top``, every test of the list in ``make
+     - 17 in ``make test-top``, every test of the list in ``make
        test-full``
    * - ``4sm_64k``
      - 4 SMs, 64 KiB, 32 banks, 64 trackers
-     - the 72 of group ``all``
+     - the 75 of group ``all``
    * - ``7sm_96k``
      - 7 SMs, 96 KiB, 16 banks, 32 trackers
-     - the 72 of group ``all``
+     - the 75 of group ``all``
    * - ``2sm_128k``
      - 2 SMs, 128 KiB, 32 banks, 128 trackers
-     - the 72 of group ``all``
+     - the 75 of group ``all``
    * - ``8sm_nofeat``
      - 8 SMs, 256 KiB, without multicast, floating-point atomics and ECC
-     - the 72 of group ``all``
+     - the 75 of group ``all``
 
 The list puts each test in a group. The three tests of group ``full``
 (``alltoall``, ``permutation`` and ``share``) run only on ``16sm_256k``.
-The 72 of group ``all`` run on the other builds, and on ``16sm_256k`` in
+The 75 of group ``all`` run on the other builds, and on ``16sm_256k`` in
 ``make test-full``.
 
 A configuration given on the command line replaces the matrix, for
@@ -972,11 +972,11 @@ and the test stage builds and runs the other four configurations only. A
 test that fails in the coverage build prints ``FAIL`` with its name and
 fails ``make coverage``. Plain ``make test`` still runs all five builds.
 
-In ``make test`` and ``make ci`` the ``16sm_256k`` build runs 14 tests:
+In ``make test`` and ``make ci`` the ``16sm_256k`` build runs 17 tests:
 the group ``full``, ``latency``, ``random``, the litmus shapes
 (``order_mp``, ``order_sb``, ``order_iriw``, ``order_cbar``,
-``order_txbar``), ``cbar_latency``, ``mcast16k``, ``copy_bandwidth`` and
-``copy_tile``. On the 16-SM build the other 61 tests of group ``all``
+``order_txbar``), ``cbar_latency``, ``mcast16k``, ``copy_bandwidth``,
+``copy_tile``, ``own_order``, ``l1_reset`` and ``local_release``. On the 16-SM build the other 61 tests of group ``all``
 would raise the CPU time of ``make ci`` by about a sixth, so they run on
 it only in ``make test-full``, which is not part of CI. That target runs
 every test of the list on ``16sm_256k``, writes the result lines to
