@@ -6,9 +6,26 @@ set clk_period 1875.0
 # A unit drives its outputs within 20% of the period and may use its inputs from 30%, so a
 # crossing between two units leaves a tenth of the period for the wires and skew between them
 set input_max [expr {0.3 * $clk_period}]
-set input_min 40.0
 set output_max [expr {0.8 * $clk_period}]
-set output_min 0.0
+
+# Hold at unit boundaries. Every output is held until the least clock-to-output time of an ASAP7
+# flop at the fast corner (DFFHQNx1, 32.2 ps at 5 ps slew and 0.72 fF), and every input may change
+# from that time less the clock skew between two units, so the two ends of a crossing agree. The
+# skew allowance covers the clock latency spread of the unit layouts at the fast corner (41.5 ps in
+# the control unit after clock-tree synthesis), and make pnr fails a unit whose spread exceeds it.
+# The timer adds only the load-dependent part of the driving cell's delay to an input, so the
+# input delay stays the time at which the driver changes.
+set flop_clock_to_output 32.0
+set unit_skew 50.0
+set output_min [expr {-$flop_clock_to_output}]
+set input_min [expr {$flop_clock_to_output - $unit_skew}]
+
+# Port drive and load. An input is driven by the platform's BUFx2 at its least slew, and an output
+# carries four flop data pins (0.62 fF each at the fast corner) and 20 um of signal wire at
+# 0.173 fF/um.
+set driver_cell BUFx2_ASAP7_75t_R
+set driver_slew 5.0
+set port_load [expr {4 * 0.62 + 20 * 0.173}]
 
 # Clock
 create_clock -name clk -period $clk_period [get_ports clk]
@@ -26,6 +43,9 @@ set_input_delay -clock clk -reference_pin $io_reference -max $input_max $data_in
 set_input_delay -clock clk -reference_pin $io_reference -min $input_min $data_inputs
 set_output_delay -clock clk -reference_pin $io_reference -max $output_max [all_outputs]
 set_output_delay -clock clk -reference_pin $io_reference -min $output_min [all_outputs]
+set_driving_cell -lib_cell $driver_cell -pin Y -input_transition_rise $driver_slew \
+  -input_transition_fall $driver_slew $data_inputs
+set_load $port_load [all_outputs]
 
 # Bank grant loop of the target. The heads' offer registers feed the arbiter, whose grants load
 # the bank port registers and clear the granted words in the heads in the same cycle, so the loop
@@ -262,3 +282,93 @@ if {[dict exists $agent_split $agent_design]} {
     }
   }
 }
+
+# Check the port ends
+# Refuse the constraints unless every data input has a driving cell and every output a load, and
+# unless the earliest change that any input may see, plus the skew allowance, is no later than the
+# earliest change that every output is held to. The constraints are read back from the timer, so
+# a later command that overrides a port is checked as well.
+proc check_port_ends {inputs outputs} {
+  global unit_skew
+  set channel [file tempfile written .sdc]
+  close $channel
+  write_sdc -no_timestamp $written
+  set channel [open $written]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  file delete $written
+
+  # Collect the written port settings
+  set driven {}
+  set loaded {}
+  set input_min {}
+  set output_min {}
+  foreach line $lines {
+    if {![regexp {\[get_ports \{([^\}]*)\}\]$} $line -> port]} {
+      continue
+    }
+    regexp {^set_\w+ (-?[0-9.]+) } $line -> value
+    switch -glob -- $line {
+      "set_driving_cell *" { dict set driven $port 1 }
+      "set_load *" { dict set loaded $port 1 }
+      "set_input_delay *" {
+        if {[string match "* -max *" $line]} {
+          continue
+        }
+        if {![dict exists $input_min $port] || $value > [dict get $input_min $port]} {
+          dict set input_min $port $value
+        }
+      }
+      "set_output_delay *" {
+        if {[string match "* -max *" $line]} {
+          continue
+        }
+        if {![dict exists $output_min $port] || $value < [dict get $output_min $port]} {
+          dict set output_min $port $value
+        }
+      }
+    }
+  }
+
+  # Find the latest input change and the earliest output hold
+  set faults {}
+  set latest_change {}
+  foreach port $inputs {
+    set name [get_full_name $port]
+    if {![dict exists $driven $name]} {
+      lappend faults "input $name has no driving cell"
+    }
+    if {![dict exists $input_min $name]} {
+      lappend faults "input $name has no minimum delay"
+    } elseif {$latest_change eq {} || [dict get $input_min $name] > $latest_change} {
+      set latest_change [dict get $input_min $name]
+    }
+  }
+  set earliest_hold {}
+  foreach port $outputs {
+    set name [get_full_name $port]
+    if {![dict exists $loaded $name]} {
+      lappend faults "output $name has no load"
+    }
+    if {![dict exists $output_min $name]} {
+      lappend faults "output $name has no minimum delay"
+    } elseif {$earliest_hold eq {} || -[dict get $output_min $name] < $earliest_hold} {
+      set earliest_hold [expr {0.0 - [dict get $output_min $name]}]
+    }
+  }
+
+  # Compare the two ends of a crossing
+  if {$latest_change ne {} && $earliest_hold ne {} &&
+      $latest_change + $unit_skew > $earliest_hold + 0.05} {
+    set faults [linsert $faults 0 [format "inputs may change from %.1f ps with %.1f ps of skew,\
+      but outputs are held only until %.1f ps" $latest_change $unit_skew $earliest_hold]]
+  }
+  if {[llength $faults] > 0} {
+    set shown [join [lrange $faults 0 3] {, }]
+    error "port constraints of [current_design] refused with [llength $faults] faults: $shown"
+  }
+  puts "sdc: port ends of [current_design] agree on [llength $inputs] inputs and\
+    [llength $outputs] outputs"
+}
+
+check_port_ends $data_inputs [all_outputs]

@@ -26,5 +26,13 @@ foreach name $::env(CORNERS) {
     [sta::format_time [sta::total_negative_slack_scene_cmd $scene max] 1] \
     [sta::format_time [sta::worst_slack_scene $scene min] 1]]
 }
+
+# Write the clock latency spread at the fast corner, which the port delays allow for
+sta::redirect_string_begin
+report_clock_latency -scenes BC -digits 1
+set latency [sta::redirect_string_end]
+if { [regexp {rise -> rise.*?\n\s*(-?[0-9.]+) skew} $latency -> skew] } {
+  puts $report "clock_skew BC $skew"
+}
 close $report
 puts "pnr: corner figures in $::env(REPORTS_DIR)/6_corners.rpt"

@@ -12,6 +12,8 @@ CORNERS = ("WC", "BC")
 TOP = re.compile(r"Chip area for top module '\\(\S+)'|^=== (\S+) ===$", re.M)
 NETS = re.compile(r"^nets (\d+) routed (\d+)$")
 CORNER = re.compile(r"^corner (\S+) setup_ws (-?[\d.]+) setup_tns (-?[\d.]+) hold_ws (-?[\d.]+)$")
+SKEW = re.compile(r"^clock_skew BC (-?[\d.]+)$")
+ALLOWANCE = re.compile(r"^set unit_skew ([\d.]+)$", re.M)
 
 
 def fail(message):
@@ -45,6 +47,7 @@ def corners(path):
     if not path.is_file():
         fail(f"missing report {path}")
     nets = None
+    skew = None
     slack = {}
     for line in path.read_text().splitlines():
         if NETS.match(line):
@@ -52,20 +55,32 @@ def corners(path):
         elif CORNER.match(line):
             name, *values = CORNER.match(line).groups()
             slack[name] = tuple(float(v) for v in values)
+        elif SKEW.match(line):
+            skew = float(SKEW.match(line).group(1))
         else:
             fail(f"cannot parse '{line}' in {path}")
     missing = [c for c in CORNERS if c not in slack]
-    if nets is None or missing:
-        fail(f"no net count or corner {' '.join(missing)} in {path}")
-    return nets, slack
+    if nets is None or skew is None or missing:
+        fail(f"no net count, clock skew or corner {' '.join(missing)} in {path}")
+    return nets, skew, slack
+
+
+def skew_allowance():
+    sdc = Path(__file__).with_name("imd.sdc")
+    found = ALLOWANCE.search(sdc.read_text())
+    if not found:
+        fail(f"no unit_skew in {sdc}")
+    return float(found.group(1))
 
 
 def main():
     work = Path(sys.argv[1])
+    allowance = skew_allowance()
     print("make pnr, 4 SMs with 64 KiB, ASAP7 at 1.875 ns, slack in ps at the WC and BC corners")
+    print(f"clock skew at BC against the allowance of {allowance:.1f} ps in syn/imd.sdc")
     print("| Unit | Cells | Macros | Nets routed | DRC | WC WNS | WC TNS | WC hold | BC WNS | BC TNS "
-          "| BC hold | Core area (um2) | Utilization | Result |")
-    print("|---|---|---|---|---|---|---|---|---|---|---|---|---|---|")
+          "| BC hold | BC clock skew | Core area (um2) | Utilization | Result |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|")
     failed = False
     for unit in sys.argv[2:]:
         logs = work / "logs" / "asap7" / "imd" / unit
@@ -74,13 +89,13 @@ def main():
         drc = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
         area = metric(logs / "6_report.json", "finish__design__core__area")
         utilization = metric(logs / "6_report.json", "finish__design__instance__utilization")
-        (nets, routed), slack = corners(reports / "6_corners.rpt")
-        good = routed == nets and drc == 0 and all(
+        (nets, routed), skew, slack = corners(reports / "6_corners.rpt")
+        good = routed == nets and drc == 0 and skew <= allowance and all(
             slack[c][0] >= 0 and slack[c][2] >= 0 for c in CORNERS)
         failed |= not good
         timing = " | ".join(f"{slack[c][0]:.1f} | {slack[c][1]:.1f} | {slack[c][2]:.1f}" for c in CORNERS)
         print(f"| {unit} | {logic:,} | {macros} | {routed:,} of {nets:,} | {drc} | {timing} "
-              f"| {area:,.0f} | {100 * utilization:.1f}% | {'pass' if good else 'FAIL'} |")
+              f"| {skew:.1f} | {area:,.0f} | {100 * utilization:.1f}% | {'pass' if good else 'FAIL'} |")
     sys.exit(1 if failed else 0)
 
 
