@@ -74,26 +74,74 @@ Clock and port constraints
 ==========================
 
 The SDC sets one clock and gives every port other than the clock a
-maximum and a minimum delay, as fractions of the period.
+maximum and a minimum delay, a driving cell or a load.
 
-======================= =============== ==================================================
-Constraint              Value           Meaning for the unit
-======================= =============== ==================================================
-``clk_period``          1,875 ps        533 MHz
-Input delay, maximum    30% (562.5 ps)  an input can be used from 562.5 ps after the edge,
-                                        which leaves 1,312.5 ps to the capturing register,
-                                        setup included
-Input delay, minimum    40 ps           hold at every input register
-Output delay, maximum   80% (1,500 ps)  every output must arrive within 375 ps (20%) of
-                                        the edge
-Output delay, minimum   0 ps            hold at every output
-======================= =============== ==================================================
+======================= ======================= ==========================================
+Constraint              Value                   Meaning for the unit
+======================= ======================= ==========================================
+``clk_period``          1,875 ps                533 MHz
+Input delay, maximum    30% (562.5 ps)          an input can be used from 562.5 ps after
+                                                the edge, which leaves 1,312.5 ps to the
+                                                capturing register, setup included
+Input delay, minimum    −18 ps                  an input may change from 18 ps before the
+                                                edge
+Output delay, maximum   80% (1,500 ps)          every output must arrive within 375 ps
+                                                (20%) of the edge
+Output delay, minimum   −32 ps                  every output must hold until 32 ps after
+                                                the edge
+Driving cell            ``BUFx2_ASAP7_75t_R``   every input but the clock, at 5 ps input
+                                                slew
+Load                    5.94 fF                 every output
+======================= ======================= ==========================================
 
 A unit drives its outputs by 20% of the period and may take its inputs
 from 30%, so a crossing between two units leaves a tenth of the period
 (187.5 ps) for the wires and the clock skew between them. An output that
 comes straight from a flop meets this easily. An output that goes
 through logic must fit that logic in 375 ps.
+
+The minimum delays cover hold on a crossing from both ends. The
+receiving unit checks its inputs against the earliest change that the
+driving unit is held to, less the clock skew between the two units:
+
+============================== ======== ==========================================
+Figure                         Value    Source
+============================== ======== ==========================================
+Least clock-to-output          32 ps    ``DFFHQNx1_ASAP7_75t_R`` at the fast
+(``flop_clock_to_output``)              corner, 5 ps clock slew and 0.72 fF, the
+                                        least of the platform's flops
+Skew allowance (``unit_skew``) 50 ps    above the largest clock latency spread of
+                                        the unit layouts at the fast corner
+Minimum output delay           −32 ps   minus the least clock-to-output
+Minimum input delay            −18 ps   least clock-to-output less the skew
+                                        allowance
+============================== ======== ==========================================
+
+An output that comes from a flop holds for at least its clock-to-output
+time, so it needs no hold buffer unless its flop is clocked earlier than
+the unit's reference register. The inputs carry the rest, and the
+layout's hold repair adds delay before every input register. The driving
+cell is the platform's smallest usable buffer, at the least slew of its
+Liberty table. The timer adds only the part of its delay that the load
+causes, so the minimum input delay stays the time at which the driver
+changes. The load is four flop data pins (0.62 fF each at the fast
+corner) and 20 um of signal wire at the platform's 0.173 fF/um.
+
+The clock latency spread of a unit is the difference between the latest
+and the earliest clock arrival at its registers. A unit laid out alone
+must keep it within the skew allowance, and the top level must keep the
+latency of any two registers of different units within it.
+
+The SDC checks itself. After the port constraints are set, it writes
+them back from the timer and stops the flow unless every data input has
+a driving cell and a minimum delay, every output has a load and a
+minimum delay, and the latest minimum input delay plus the skew
+allowance is no later than the earliest output hold. A port that a later
+command overrides is checked as well. The check runs wherever the SDC is
+read, so synthesis (``make synth``, ``make pnr-synth-<unit>``) and
+``make timing-block`` fail on constraints whose ends do not agree. On
+success the flow log prints one line per unit (for example ``sdc: port
+ends of imd_cbar agree on 361 inputs and 12 outputs``).
 
 The target's bank grant loop is the one exception. Its offer, grant and
 entering-operation ports are named in ``syn/imd.sdc`` with a split of
@@ -234,8 +282,8 @@ The routers' input buffer and output bank macros are placed by
 reads the ports and flit columns from the design. Each
 ``fakeregfile_32x46`` is 6.08 by 16.8 um with every pin on its left
 edge. Every input bit that is written into an input buffer macro needs a
-hold buffer, because the macro's 50 ps hold exceeds the 40 ps minimum
-input delay, so these buffers crowd the macro pins. The crossbar moves
+hold buffer, because the macro's 50 ps hold exceeds the minimum input
+delay, so these buffers crowd the macro pins. The crossbar moves
 bit k of an input buffer only to bit k of an output bank, so each flit
 column of 46 bits gets a strip of its own. A strip stacks six facing
 pairs of macros. The two banks of each output form a pair, and so do the
@@ -263,12 +311,14 @@ Pass criteria
 -------------
 
 After the flow's final report, ``syn/pnr_corners.tcl`` writes the routed
-net count and the setup and hold slack at each corner.
-``syn/pnr_table.py`` prints one row per unit from that report, the
-detailed router's DRC count (``5_2_route.json``) and the final area
-(``6_report.json``). It fails if a report or a line is missing, and it
-marks a unit ``FAIL`` unless every net is routed, the router reports no
-DRC violation and no setup or hold slack is negative at either corner.
+net count, the setup and hold slack at each corner and the clock latency
+spread at the fast corner. ``syn/pnr_table.py`` prints one row per unit
+from that report, the detailed router's DRC count (``5_2_route.json``)
+and the final area (``6_report.json``). It fails if a report or a line is
+missing, and it marks a unit ``FAIL`` unless every net is routed, the
+router reports no DRC violation, no setup or hold slack is negative at
+either corner and the clock latency spread is within the skew allowance
+of ``syn/imd.sdc``.
 
 Layout results
 --------------

@@ -130,9 +130,9 @@ UNIT_MACROS_target_banks := $(SYN_DIR)/imd_target_banks_macros.tcl
 
 # The routers hold 84 (response) and 96 (request) input buffer and output bank macros of 6 by
 # 17 um. Every router input bit written into an input buffer macro needs a hold buffer, because
-# the macro's 50 ps hold exceeds the 40 ps minimum input delay, so up to 46 buffers sit at the
-# pins of each input buffer macro. A script places the macros in one strip per flit column, in
-# pairs around channels that hold those buffers and the crossbar slice of the column.
+# the macro's 50 ps hold exceeds the minimum input delay, so up to 46 buffers sit at the pins of
+# each input buffer macro. A script places the macros in one strip per flit column, in pairs
+# around channels that hold those buffers and the crossbar slice of the column.
 UNIT_DIE_rsp_router := 0 0 232.2 128.16
 UNIT_CORE_rsp_router := 2.16 2.16 230.04 126.0
 UNIT_MACROS_rsp_router := $(SYN_DIR)/imd_router_macros.tcl

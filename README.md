@@ -100,7 +100,7 @@ Figures from `make ci` unless another target is named.
 | Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) of an earlier RTL | `make gate-test`, `make gate-test-units` |
 | Cluster barrier alone, last arrival to release, 16 SMs | 12-cycle budget | 2 cycles | `make test-cbar` |
 
-Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%, except the target's bank grant loop and the handshakes between the request agent's parts, whose splits the target and request agent documents give). All figures are from one run of `make synth`, which synthesizes the target as its parts and took 27 minutes with `make -j3`, but for the target's warp parts and the bulk engine, which were synthesized after their last change with `make synth-UNIT` into the same work folder. Cells exclude RAM macros. Every unit needs 190 ps of slack.
+Synthesis of the default build, 533 MHz, slow corner, before placement, with the maximum port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%, except the target's bank grant loop and the handshakes between the request agent's parts, whose splits the target and request agent documents give). The SDC also holds every output until 32 ps after the clock and lets every input change from 18 ps before it, so a crossing is held from both ends, and it gives every input a BUFx2 driver and every output a 5.94 fF load. The figures below were taken before the SDC set the drivers and loads, which add delay at every port, and `make synth` has not been run since. They are from one run of `make synth`, which synthesizes the target as its parts and took 27 minutes with `make -j3`, but for the target's warp parts and the bulk engine, which were synthesized after their last change with `make synth-UNIT` into the same work folder. Cells exclude RAM macros. Every unit needs 190 ps of slack.
 
 | Unit | Instances | Cells | Worst setup slack | Worst path |
 |---|---|---|---|---|
