@@ -151,5 +151,9 @@ export MACRO_PLACEMENT_TCL = $(UNIT_MACROS_$(SYNTH_UNIT))
 # picosecond back on the reset removal check at the slow corner
 export HOLD_SLACK_MARGIN = 20
 
+# Raise the resizer's limit on hold buffers wherever the flow repairs timing after the clock tree
+export PRE_CTS_TCL = $(SYN_DIR)/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_repair.tcl
+
 # Write slack at each corner and the routed net count after the final report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl
