@@ -111,7 +111,9 @@ Least clock-to-output          32 ps    ``DFFHQNx1_ASAP7_75t_R`` at the fast
 (``flop_clock_to_output``)              corner, 5 ps clock slew and 0.72 fF, the
                                         least of the platform's flops
 Skew allowance (``unit_skew``) 50 ps    above the largest clock latency spread of
-                                        the unit layouts at the fast corner
+                                        the unit layouts at the fast corner (41.5
+                                        ps after clock-tree synthesis, 31.8 ps
+                                        routed), with room for larger units
 Minimum output delay           −32 ps   minus the least clock-to-output
 Minimum input delay            −18 ps   least clock-to-output less the skew
                                         allowance
@@ -305,7 +307,12 @@ Request router (``req_router``)     96      8 of 6 pairs  262.44 by 128.16
 
 Hold is repaired to a 20 ps margin rather than 0, because the routed
 parasitics take the last fraction of a picosecond back on the reset
-removal check at the slow corner.
+removal check at the slow corner. Every register that an input loads
+needs about 60 ps of hold delay, because inputs may change 18 ps before
+the clock. ``syn/pnr_repair.tcl`` therefore lets the repair after
+clock-tree synthesis and after global routing add hold buffers up to
+half the unit's instance count, where the resizer stops at 20% by
+default.
 
 Pass criteria
 -------------
@@ -325,21 +332,26 @@ Layout results
 
 The README gives the cells, the worst slack at each corner and the
 result of every unit laid out with the present RTL and SDC. The table
-below gives the rest of the ``make pnr`` rows that are known. TNS is the
-total negative setup slack in ps.
+below gives the rest of their ``make pnr`` rows. TNS is the total
+negative setup slack and the clock skew the clock latency spread at the
+fast corner, both in ps.
 
-=================== ============== ==== ============ =========== =========== =========== ======================
-Unit                Nets routed    DRC  WC TNS       BC TNS      Core area   Utilization Make target
-                                                                 (um²)
-=================== ============== ==== ============ =========== =========== =========== ======================
-``cbar``            254 of 254     0    0.0          0.0         405         7.3%        ``make pnr-cbar``
-``req_done``        5,266 of 5,266 0    −111,693.6   −74,574.5   22,960      2.8%        ``make pnr-req_done``
-``mcast``, 4 ports  9,998 of 9,998 0    0.0          0.0         13,137      9.5%        ``make pnr-mcast``
-=================== ============== ==== ============ =========== =========== =========== ======================
-
-The multicast stage's row is of an earlier RTL, laid out with the request
-flit as its flit type and with 375 ps outside every port. It is the only
-layout of the stage.
+====================== ================ ==== ========= ======= ========== =========== =========== ==============================
+Unit                   Nets routed      DRC  WC TNS    BC TNS  BC clock   Core area   Utilization Make target
+                                                               skew       (um²)
+====================== ================ ==== ========= ======= ========== =========== =========== ==============================
+``cbar``               268 of 268       0    0.0       0.0     2.8        405         7.6%        ``make pnr-cbar``
+``ctrl``               25,210 of 25,210 0    0.0       0.0     24.8       8,201       33.6%       ``make pnr-ctrl``
+``target_lrsp_lanes``  22,347 of 22,347 0    0.0       0.0     19.9       7,201       40.9%       ``make pnr-target_lrsp_lanes``
+``target_lrsp_slots``  15,941 of 15,941 0    0.0       0.0     16.6       5,330       42.7%       ``make pnr-target_lrsp_slots``
+``target_bulk``        3,345 of 3,345   0    0.0       0.0     12.3       1,017       42.3%       ``make pnr-target_bulk``
+``target_arb``         13,469 of 13,469 0    −136.9    0.0     7.1        9,899       12.7%       ``make pnr-target_arb``
+``atomic``             15,322 of 15,322 0    0.0       0.0     20.3       6,144       27.7%       ``make pnr-atomic``
+``txbar``              9,822 of 9,822   0    −209.0    0.0     17.3       5,213       26.1%       ``make pnr-txbar``
+``mcast``              998 of 998       0    0.0       0.0     11.4       1,374       9.9%        ``make pnr-mcast``
+``req_done``           5,025 of 5,025   0    0.0       0.0     31.8       23,050      2.7%        ``make pnr-req_done``
+``req_tracker``        8,382 of 8,382   0    0.0       0.0     15.2       2,893       42.4%       ``make pnr-req_tracker``
+====================== ================ ==== ========= ======= ========== =========== =========== ==============================
 
 Stitched netlist
 ================

@@ -11,8 +11,9 @@ set output_max [expr {0.8 * $clk_period}]
 # Hold at unit boundaries. Every output is held until the least clock-to-output time of an ASAP7
 # flop at the fast corner (DFFHQNx1, 32.2 ps at 5 ps slew and 0.72 fF), and every input may change
 # from that time less the clock skew between two units, so the two ends of a crossing agree. The
-# skew allowance covers the clock latency spread of the unit layouts at the fast corner (41.5 ps in
-# the control unit after clock-tree synthesis), and make pnr fails a unit whose spread exceeds it.
+# skew allowance covers the clock latency spread of the unit layouts at the fast corner (up to
+# 41.5 ps in the control unit after clock-tree synthesis and 31.8 ps in a routed unit) with room for
+# the larger units, and make pnr fails a unit whose spread exceeds it.
 # The timer adds only the load-dependent part of the driving cell's delay to an input, so the
 # input delay stays the time at which the driver changes.
 set flop_clock_to_output 32.0

@@ -126,25 +126,22 @@ Synthesis of the default build, 533 MHz, slow corner, before placement, with the
 | Cluster barrier | 1 | 2,222 | +271.3 ps | arrival register to `arrived_o` |
 | Whole block, each unit times its instances | | 13,606,738 cells, 1,379,858 flops, 42,675,200 RAM bits | | |
 
-Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast (BC) corners. A unit passes with every net routed, no DRC violation and no negative slack.
+Layout of the 4-SM, 64 KiB build, 533 MHz, with the port constraints of `syn/imd.sdc` above, slack in ps at the slow (WC) and fast (BC) corners. A unit passes with every net routed, no DRC violation, no negative slack and a clock latency spread at BC within the SDC's skew allowance of 50 ps.
 
 | Unit | Cells | WC setup | WC hold | BC setup | BC hold | Result | Make target |
 |---|---|---|---|---|---|---|---|
-| Cluster barrier | 143 | +226.1 | +44.8 | +309.3 | +41.2 | pass | `make pnr-cbar` |
-| Control | 14,696 | +118.8 | +21.6 | +263.3 | +26.3 | pass | `make pnr-ctrl` |
-| Scope unit | 6,573 | +127.9 | +41.2 | +260.6 | +36.2 | pass | `make pnr-scope` |
-| Target: local response lanes | 21,955 | +234.5 | +30.0 | +307.4 | +33.1 | pass | `make pnr-target_lrsp_lanes` |
-| Target: local response slots | 14,977 | +125.4 | +21.1 | +263.8 | +30.5 | pass | `make pnr-target_lrsp_slots` |
-| Target: bulk acknowledgments | 3,016 | +193.5 | +24.2 | +289.5 | +33.4 | pass | `make pnr-target_bulk` |
-| Target: arbiter, under the grant loop split | 9,704 | +5.9 | +35.1 | +336.9 | +26.7 | pass | `make pnr-target_arb` |
-| Target: bank ports, scrub queue and error report, under the grant loop split | 11,819 | −501.0 | +56.6 | −72.1 | +36.3 | fails setup at both corners, from its grants | `make pnr-target_core` |
-| Atomic unit | 12,661 | +77.5 | +43.6 | +270.2 | +29.0 | pass | `make pnr-atomic` |
-| Transaction barriers | 9,497 | −1.8 | +27.9 | +70.2 | +30.4 | fails setup at WC, at its operation offer due by 7% | `make pnr-txbar` |
-| Multicast stage | 594 | +231.7 | +31.0 | +309.8 | +33.5 | pass | `make pnr-mcast` |
-| Response router | 24,741 | +217.4 | +24.9 | +295.6 | +23.8 | pass | `make pnr-rsp_router` |
-| Request agent: completion merge | 3,702 | +41.0 | +53.6 | +217.4 | +37.2 | pass | `make pnr-req_done` |
-| Request agent: trackers | 8,134 | +119.7 | +34.0 | +283.7 | +36.0 | pass | `make pnr-req_tracker` |
-| Every other unit and target part | | | | | | not run on the present RTL and SDC | `make pnr` |
+| Cluster barrier | 143 | +205.0 | +61.1 | +299.9 | +16.7 | pass | `make pnr-cbar` |
+| Control | 14,696 | +98.5 | +47.7 | +255.5 | +8.3 | pass | `make pnr-ctrl` |
+| Target: local response lanes | 21,955 | +213.2 | +76.5 | +299.4 | +22.7 | pass | `make pnr-target_lrsp_lanes` |
+| Target: local response slots | 14,977 | +138.6 | +49.1 | +267.2 | +12.6 | pass | `make pnr-target_lrsp_slots` |
+| Target: bulk acknowledgments | 3,016 | +176.6 | +61.7 | +282.9 | +19.9 | pass | `make pnr-target_bulk` |
+| Target: arbiter, under the grant loop split | 9,704 | −23.8 | +63.4 | +316.1 | +13.9 | fails setup at WC, from `wb_next_i` to `plain_grant_o` | `make pnr-target_arb` |
+| Atomic unit | 12,661 | +69.9 | +57.6 | +265.9 | +17.0 | pass | `make pnr-atomic` |
+| Transaction barriers | 9,497 | −12.1 | +51.8 | +66.8 | +14.9 | fails setup at WC, at its operation offer `op_valid_o` due by 7% | `make pnr-txbar` |
+| Multicast stage | 594 | +210.6 | +46.8 | +300.2 | +10.4 | pass | `make pnr-mcast` |
+| Request agent: completion merge | 3,702 | +55.7 | +35.6 | +217.7 | +2.3 | pass | `make pnr-req_done` |
+| Request agent: trackers | 8,134 | +115.9 | +62.2 | +277.9 | +16.7 | pass | `make pnr-req_tracker` |
+| Every other unit and target part, among them the scope unit, the response router and the target's bank ports | | | | | | not run on the present RTL and SDC | `make pnr` |
 
 ## Known issues
 
