@@ -101,7 +101,7 @@ Figures from `make ci` unless another target is named.
 | Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) of an earlier RTL | `make gate-test`, `make gate-test-units` |
 | Cluster barrier alone, last arrival to release, 16 SMs | 12-cycle budget | 2 cycles | `make test-cbar` |
 
-Synthesis of the default build, 533 MHz, slow corner, before placement, with the port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%, except the target's bank grant loop and the handshakes between the request agent's parts, whose splits the target and request agent documents give). All figures are from one run of `make synth`, which synthesizes the target as its parts and took 27 minutes with `make -j3`, but for the target's warp parts and the bulk engine, which were synthesized after their last change with `make synth-UNIT` into the same work folder. Cells exclude RAM macros. Every unit needs 190 ps of slack.
+Synthesis of the default build, 533 MHz, slow corner, before placement, with the maximum port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%, except the target's bank grant loop and the handshakes between the request agent's parts, whose splits the target and request agent documents give). The SDC also holds every output until 32 ps after the clock and lets every input change from 18 ps before it, so a crossing is held from both ends, and it gives every input a BUFx2 driver and every output a 5.94 fF load. The figures below were taken before the SDC set the drivers and loads, which add delay at every port, and `make synth` has not been run since. They are from one run of `make synth`, which synthesizes the target as its parts and took 27 minutes with `make -j3`, but for the target's warp parts and the bulk engine, which were synthesized after their last change with `make synth-UNIT` into the same work folder. Cells exclude RAM macros. Every unit needs 190 ps of slack.
 
 | Unit | Instances | Cells | Worst setup slack | Worst path |
 |---|---|---|---|---|
@@ -127,25 +127,22 @@ Synthesis of the default build, 533 MHz, slow corner, before placement, with the
 | Cluster barrier | 1 | 2,222 | +271.3 ps | arrival register to `arrived_o` |
 | Whole block, each unit times its instances | | 13,606,738 cells, 1,379,858 flops, 42,675,200 RAM bits | | |
 
-Layout of the 4-SM, 64 KiB build, 533 MHz, slack in ps at the slow (WC) and fast (BC) corners. A unit passes with every net routed, no DRC violation and no negative slack.
+Layout of the 4-SM, 64 KiB build, 533 MHz, with the port constraints of `syn/imd.sdc` above, slack in ps at the slow (WC) and fast (BC) corners. A unit passes with every net routed, no DRC violation, no negative slack and a clock latency spread at BC within the SDC's skew allowance of 50 ps.
 
 | Unit | Cells | WC setup | WC hold | BC setup | BC hold | Result | Make target |
 |---|---|---|---|---|---|---|---|
-| Cluster barrier | 143 | +226.1 | +44.8 | +309.3 | +41.2 | pass | `make pnr-cbar` |
-| Control | 14,696 | +118.8 | +21.6 | +263.3 | +26.3 | pass | `make pnr-ctrl` |
-| Scope unit | 6,573 | +127.9 | +41.2 | +260.6 | +36.2 | pass | `make pnr-scope` |
-| Target: local response lanes | 21,955 | +234.5 | +30.0 | +307.4 | +33.1 | pass | `make pnr-target_lrsp_lanes` |
-| Target: local response slots | 14,977 | +125.4 | +21.1 | +263.8 | +30.5 | pass | `make pnr-target_lrsp_slots` |
-| Target: bulk acknowledgments | 3,016 | +193.5 | +24.2 | +289.5 | +33.4 | pass | `make pnr-target_bulk` |
-| Target: arbiter, under the grant loop split | 9,704 | +5.9 | +35.1 | +336.9 | +26.7 | pass | `make pnr-target_arb` |
-| Target: bank ports, scrub queue and error report, under the grant loop split | 11,819 | −501.0 | +56.6 | −72.1 | +36.3 | fails setup at both corners, from its grants | `make pnr-target_core` |
-| Atomic unit | 12,661 | +77.5 | +43.6 | +270.2 | +29.0 | pass | `make pnr-atomic` |
-| Transaction barriers | 9,497 | −1.8 | +27.9 | +70.2 | +30.4 | fails setup at WC, at its operation offer due by 7% | `make pnr-txbar` |
-| Multicast stage | 594 | +231.7 | +31.0 | +309.8 | +33.5 | pass | `make pnr-mcast` |
-| Response router | 24,741 | +217.4 | +24.9 | +295.6 | +23.8 | pass | `make pnr-rsp_router` |
-| Request agent: completion merge | 3,702 | +41.0 | +53.6 | +217.4 | +37.2 | pass | `make pnr-req_done` |
-| Request agent: trackers | 8,134 | +119.7 | +34.0 | +283.7 | +36.0 | pass | `make pnr-req_tracker` |
-| Every other unit and target part | | | | | | not run on the present RTL and SDC | `make pnr` |
+| Cluster barrier | 143 | +205.0 | +61.1 | +299.9 | +16.7 | pass | `make pnr-cbar` |
+| Control | 14,696 | +98.5 | +47.7 | +255.5 | +8.3 | pass | `make pnr-ctrl` |
+| Target: local response lanes | 21,955 | +213.2 | +76.5 | +299.4 | +22.7 | pass | `make pnr-target_lrsp_lanes` |
+| Target: local response slots | 14,977 | +138.6 | +49.1 | +267.2 | +12.6 | pass | `make pnr-target_lrsp_slots` |
+| Target: bulk acknowledgments | 3,016 | +176.6 | +61.7 | +282.9 | +19.9 | pass | `make pnr-target_bulk` |
+| Target: arbiter, under the grant loop split | 9,704 | −23.8 | +63.4 | +316.1 | +13.9 | fails setup at WC, from `wb_next_i` to `plain_grant_o` | `make pnr-target_arb` |
+| Atomic unit | 12,661 | +69.9 | +57.6 | +265.9 | +17.0 | pass | `make pnr-atomic` |
+| Transaction barriers | 9,497 | −12.1 | +51.8 | +66.8 | +14.9 | fails setup at WC, at its operation offer `op_valid_o` due by 7% | `make pnr-txbar` |
+| Multicast stage | 594 | +210.6 | +46.8 | +300.2 | +10.4 | pass | `make pnr-mcast` |
+| Request agent: completion merge | 3,702 | +55.7 | +35.6 | +217.7 | +2.3 | pass | `make pnr-req_done` |
+| Request agent: trackers | 8,134 | +115.9 | +62.2 | +277.9 | +16.7 | pass | `make pnr-req_tracker` |
+| Every other unit and target part, among them the scope unit, the response router and the target's bank ports | | | | | | not run on the present RTL and SDC | `make pnr` |
 
 ## Known issues
 
