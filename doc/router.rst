@@ -205,7 +205,7 @@ because synthesis would otherwise merge them and put the inverter and
 fanout buffers back in front of the port.
 
 The flit is written into the buffer RAM straight from ``in_flit_i``.
-Before placement the minimum input delay of 40 ps is therefore 10 ps
+Before placement the minimum input delay of −18 ps is therefore 68 ps
 short of the RAM's hold time of 50 ps, and the hold repair of the layout
 flow must add the delay.
 
