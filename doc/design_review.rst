@@ -57,10 +57,13 @@ and shows the failure with it turned off.
        faster own-rank ``txbar.expect``, and the wait hangs.
      - High
      - Own-rank flits bypass the network and enter the local queue. The
-       local port waits while an own-rank flit is between the ports, the
-       SM presents each warp's requests across both ports in program
+       local port waits from the cycle after a command beat with own-rank
+       lanes is accepted, also while it waits in the agent's skid
+       register, until its last flit is in the local queue. An own-rank
+       flit enters only behind every request the local port merge holds.
+       The SM presents each warp's requests across both ports in program
        order, and bulk source reads also pass through the local queue.
-     - ``local_order``, ``target_local_queue_order``,
+     - ``local_order``, ``own_order``, ``target_local_queue_order``,
        ``target_pipe_same_address_hold``, ``txbar_own_expect`` (local store
        then own-rank expect, and local store then a copy reading it). ``make model``: message
        model, bulk reads through the local queue

@@ -351,6 +351,7 @@ Unit                   Nets routed      DRC  WC TNS    BC TNS  BC clock   Core a
 ``mcast``              998 of 998       0    0.0       0.0     11.4       1,374       9.9%        ``make pnr-mcast``
 ``req_done``           5,025 of 5,025   0    0.0       0.0     31.8       23,050      2.7%        ``make pnr-req_done``
 ``req_tracker``        8,382 of 8,382   0    0.0       0.0     15.2       2,893       42.4%       ``make pnr-req_tracker``
+``scope``              7,628 of 7,628   0    0.0       0.0     18.9       4,273       21.4%       ``make pnr-scope``
 ====================== ================ ==== ========= ======= ========== =========== =========== ==============================
 
 Stitched netlist

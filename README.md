@@ -101,31 +101,31 @@ Figures from `make ci` unless another target is named.
 | Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) of an earlier RTL | `make gate-test`, `make gate-test-units` |
 | Cluster barrier alone, last arrival to release, 16 SMs | 12-cycle budget | 2 cycles | `make test-cbar` |
 
-Synthesis of the default build, 533 MHz, slow corner, before placement, with the maximum port delays of `syn/imd.sdc` (outputs by 20% of the period, inputs from 30%, except the target's bank grant loop and the handshakes between the request agent's parts, whose splits the target and request agent documents give). The SDC also holds every output until 32 ps after the clock and lets every input change from 18 ps before it, so a crossing is held from both ends, and it gives every input a BUFx2 driver and every output a 5.94 fF load. The figures below were taken before the SDC set the drivers and loads, which add delay at every port, and `make synth` has not been run since. They are from one run of `make synth`, which synthesizes the target as its parts and took 27 minutes with `make -j3`, but for the target's warp parts and the bulk engine, which were synthesized after their last change with `make synth-UNIT` into the same work folder. Cells exclude RAM macros. Every unit needs 190 ps of slack.
+Synthesis of the default build, 533 MHz, slow corner, before placement, with the port constraints of `syn/imd.sdc`: outputs by 20% of the period and inputs from 30% (except the target's bank grant loop and the handshakes between the request agent's parts, whose splits the target and request agent documents give), every output held until 32 ps after the clock, every input allowed to change from 18 ps before it, a BUFx2 driver on every input and a 5.94 fF load on every output. All figures are from one run of `make synth` (37 minutes with `make -j2`) and, for the request agent's parts, `make synth-req_coalesce` and the six others on the same tree. Cells exclude RAM macros. Every unit needs 190 ps of slack.
 
 | Unit | Instances | Cells | Worst setup slack | Worst path |
 |---|---|---|---|---|
-| Request agent, each of its seven parts (`make synth-req_coalesce` and the others) | 16 | 3,702 to 56,769 | +192.8 to +215.6 ps | gather stage's flit register to `note_o`, under its split |
-| Target: warp load decode and decode register | 16 | 54,534 | +251.1 ps | decode register to `entry_pending_o` |
-| Target: warp head register | 16 | 27,450 | −265.4 ps | `plain_grant_i` to the merge's operation offer register, under the split |
-| Target: warp bank offers, a quarter of the banks each | 64 | 44,875 | −127.7 ps | `plain_grant_i` to an offer lane register, under the split |
-| Target: arbiter | 16 | 9,704 | +80.5 ps | `plain_banks_i` to `plain_grant_o`, under the split |
-| Target: bank ports, scrub queue and error report | 16 | 12,052 | −34.1 ps | `plain_grant_i` to a bank port register, under the split |
-| Target: ordered and own-rank flit heads | 16 each | 8,335 | −364.2 ps | `op_grant_i` to the operation offer register, under the split |
-| Target: bulk flit head | 16 | 8,386 | −505.3 ps | `op_grant_i` to the operation offer register, under the split |
+| Request agent, each of its seven parts (`make synth-req_coalesce` and the others) | 16 | 3,702 to 56,769 | +120.1 (completion merge) to +177.9 ps (trackers) | part outputs under their load |
+| Target: warp load decode and decode register | 16 | 54,534 | +211.3 ps | decode register to `entry_pending_o` |
+| Target: warp head register | 16 | 27,450 | −281.9 ps | `plain_grant_i` to the operation offer register, under the split |
+| Target: warp bank offers, a quarter of the banks each | 64 | 44,875 | −141.7 ps | `plain_grant_i` to an offer lane register, under the split |
+| Target: arbiter | 16 | 9,704 | +42.2 ps | `wb_next_i` to `plain_grant_o`, under the split |
+| Target: bank ports, scrub queue and error report | 16 | 12,052 | −39.2 ps | `plain_grant_i` to a bank port register, under the split |
+| Target: ordered and own-rank flit heads | 16 each | 8,335 | −384.0 ps | `op_grant_i` to the operation offer register, under the split |
+| Target: bulk flit head | 16 | 8,386 | −511.0 ps | `op_grant_i` to the operation offer register, under the split |
 | Target: bank macros and read decode | 16 | 17,878 | +157.0 ps | a macro's read data to `rdata_o` |
-| Target: ingress queues | 16 | 44,010 | +203.2 ps | accept register to `own_ready_o` |
-| Target: response parts (ordered and own-rank slots, local slots, local crossbar lanes, merge, acknowledgments) | 16 (lanes 64) | 3,016 to 25,849 each | +199.0 to +277.0 ps | ordered slot ring's drain flag to `rsp_valid_o` |
-| Atomic unit | 16 | 12,661 | +214.0 ps | correct stage register to `correct_stage_o` |
-| Transaction barriers | 16 | 9,537 | +7.3 ps | phase register to `op_o`, an offer due by 7% under the split |
+| Target: ingress queues | 16 | 43,226 | +153.3 ps | own-rank accept register to `wait_ready_o` |
+| Target: response parts (ordered and own-rank slots, local slots, local crossbar lanes, merge, acknowledgments) | 16 (lanes 64) | 3,016 to 25,849 each | +161.0 to +263.5 ps | ordered slot ring's drain flag to `rsp_valid_o` |
+| Atomic unit | 16 | 12,661 | +193.0 ps | correct stage register to `correct_stage_o` |
+| Transaction barriers | 16 | 9,537 | −13.5 ps | phase register to `op_o`, an offer due by 7% under the split |
 | Request router, 16 ports, 2 channels | 1 | 340,221 | +112.7 ps | multicast stage register through the allocation to its age register |
-| Response router, 16 ports, 1 channel | 1 | 229,214 | +275.8 ps | output register to `out_flit_o` |
-| Multicast stage, with the router's row type | in the request router | 11,584 | +275.7 ps | stage register to `stage_flit_o` |
-| Bulk engine | 16 | 38,415 | +207.2 ps | completion register to `done_o` |
-| Scope unit | 16 | 9,166 | +195.9 ps | exit register to `posted_status_o` |
-| Control | 1 | 48,681 | +164.7 ps | ECC injection register to `ecc_inject_o` |
-| Cluster barrier | 1 | 2,222 | +271.3 ps | arrival register to `arrived_o` |
-| Whole block, each unit times its instances | | 13,606,738 cells, 1,379,858 flops, 42,675,200 RAM bits | | |
+| Response router, 16 ports, 1 channel | 1 | 229,214 | +244.5 ps | input credit register to `in_credit_o` |
+| Multicast stage, with the router's row type | in the request router | 11,584 | +244.5 ps | holder register to `holder_o` |
+| Bulk engine | 16 | 38,415 | +171.7 ps | completion register to `done_o` |
+| Scope unit | 16 | 9,331 | +173.6 ps | exit register to `posted_status_o` |
+| Control | 1 | 48,681 | +123.9 ps | share register to `remote_share_o` |
+| Cluster barrier | 1 | 2,222 | +234.5 ps | arrival register to `arrived_o` |
+| Whole block, each unit times its instances | | 13,575,810 cells, 1,380,146 flops, 42,675,200 RAM bits | | |
 
 Layout of the 4-SM, 64 KiB build, 533 MHz, with the port constraints of `syn/imd.sdc` above, slack in ps at the slow (WC) and fast (BC) corners. A unit passes with every net routed, no DRC violation, no negative slack and a clock latency spread at BC within the SDC's skew allowance of 50 ps.
 
@@ -142,21 +142,20 @@ Layout of the 4-SM, 64 KiB build, 533 MHz, with the port constraints of `syn/imd
 | Multicast stage | 594 | +210.6 | +46.8 | +300.2 | +10.4 | pass | `make pnr-mcast` |
 | Request agent: completion merge | 3,702 | +55.7 | +35.6 | +217.7 | +2.3 | pass | `make pnr-req_done` |
 | Request agent: trackers | 8,134 | +115.9 | +62.2 | +277.9 | +16.7 | pass | `make pnr-req_tracker` |
-| Every other unit and target part, among them the scope unit, the response router and the target's bank ports | | | | | | not run on the present RTL and SDC | `make pnr` |
+| Scope unit | 6,614 | +119.2 | +64.8 | +257.5 | +18.5 | pass | `make pnr-scope` |
+| Every other unit and target part, among them the target's ingress queues, the request agent's other parts, the response router and the target's bank ports | | | | | | not run on the present RTL and SDC | `make pnr` |
 
 ## Known issues
 
-Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing. Only `bulk` fails today, on the 16-SM build alone.
+Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI reports them without failing. Only `bulk` fails today, on the 16-SM build alone, outside CI.
 
-- In `make ci` the default build runs only the 17 top-level tests named under Configuration. The other 61, among them `reset`, `random_init`, `fence_reset`, `copy_reset`, `backpressure`, `errors`, `ecc`, `ecc_atomic`, `clusters`, `cbar_clusters`, `watchdog_limits` and every `exit_*` test, run on it only in `make test-full`, because they take 997 CPU-s there and would raise the CPU time of `make ci` by a sixth. `make test-full` passes 74 of the 75 tests in 1,434 CPU-s, and `bulk` fails.
+- In `make ci` the default build runs only the 17 top-level tests named under Configuration. The other 61, among them `reset`, `random_init`, `fence_reset`, `copy_reset`, `backpressure`, `errors`, `ecc`, `ecc_atomic`, `clusters`, `cbar_clusters`, `watchdog_limits` and every `exit_*` test, run on it only in `make test-full`, because they take 997 CPU-s there and would raise the CPU time of `make ci` by a sixth. `make test-full` passes 77 of the 78 tests in 1,568 CPU-s, and `bulk` fails.
 - `bulk` fails on the 16-SM build because the test names a rank outside its cluster as the bit at the cluster size, which a 16-bit rank mask cannot hold in a cluster of 16 SMs. Its failing copy 10 then becomes a good copy to rank 0, which the design performs correctly, and the test flags it before issue (`make test-full`).
 - The pipeline model checks the late grant (grants seen one cycle late, two offers per head, the hold on the entering register and the atomic stages only, the one-cycle refusal), which the target's RTL does not have yet (`make model`).
-- The target's bank grant loop needs about 2.2 ns, so under its split in `syn/imd.sdc` the bank ports, flit heads and warp head miss setup by up to 505.3 ps and the arbiter and transaction barriers keep less than 190 ps (`make synth`). In layout the bank port part misses setup by 501.0 ps and the transaction barriers by 1.8 ps at WC (`make pnr-target_core`, `make pnr-txbar`).
-- The bank macros' read data has +157.0 ps, short of 190 ps by the macro's 218 ps clock-to-output time (`make synth`).
-- The request router has +112.7 ps, short of 190 ps, from a multicast stage's registers through the allocation into its age register (`make synth`).
-- The control unit has +164.7 ps, short of 190 ps, at its ECC injection outputs (`make synth`).
+- The target's bank grant loop needs about 2.2 ns, so under its split in `syn/imd.sdc` the bank ports, flit heads, warp head and transaction barriers miss setup by up to 511.0 ps and the arbiter keeps +42.2 ps (`make synth`). In layout the arbiter misses setup by 23.8 ps and the transaction barriers by 12.1 ps at WC (`make pnr-target_arb`, `make pnr-txbar`).
+- Under the port drivers and loads of `syn/imd.sdc`, these units keep less than 190 ps before placement (`make synth`): the request agent's parts (+120.1 to +177.9 ps), the ingress queues (+153.3), the bank macros' read data (+157.0, the macro's 218 ps clock-to-output time), the ordered and own-rank response slots (+161.0, +180.5), the local response slots (+179.6), the request router (+112.7, from a multicast stage's registers through the allocation into its age register), the bulk engine (+171.7), the scope unit (+173.6) and the control unit (+123.9). Every one of them that was laid out passes (layout table).
 - The request agent's own-rank hold closes the local port and the bulk engine's reads through one gate of glue in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (`make timing-block`).
-- The stitched 4-SM block was timed only on an earlier RTL with nodes 1 to 3 emptied, and missed setup by 1,639.5 ps at WC from the transaction barriers' `busy_o` into the target's warp head (`make timing-block`). No 16-SM block is stitched.
+- The stitched block's hold has not been timed after placement with propagated clocks. `make timing-block` times the stitched netlist before placement with an ideal clock, and was last run on an earlier RTL and SDC with nodes 1 to 3 emptied, where it missed setup by 1,639.5 ps at WC from the transaction barriers' `busy_o` into the target's warp head. Hold between units rests on the SDC's agreeing port delays and the clock spread check of each layout. No 16-SM block is stitched.
 - Units and parts missing from the layout table have no layout with the present RTL and SDC (`make pnr`). Among them, detailed routing was stopped by the out-of-memory killer for the target's bank macros at 14.9 GB (`make pnr-target_banks`), its ingress queues at 20.7 GB (`make pnr-target_ingress`), its response merge at 10.8 GB beside other layouts (`make pnr-target_merge`) and the bulk engine above 20 GB (`make pnr-bulk`).
 - `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` have run only on an earlier RTL.
 - Dependent integer atomics on one word run at about one per 1.7 cycles, below the one per cycle the target document states (`make test-target`, `forwarding`).
