@@ -95,7 +95,7 @@ Figures from `make ci` unless another target is named.
 | Lines, branches, cover points, 4-SM top-level tests | 90%, 90%, all | 99.6%, 98.5%, 95 of 95 (72 tests) | `make coverage` |
 | Mutants | 30, at most 2 waived | 38 rows (30 drawn, 8 written for the design review's faults): 33 killed by their tests, M03, M12 and M14 proved equivalent by eqy, M05 and M09 waived | `make mutants` |
 | Message and bank pipeline models | no error | 569,179 and 714,527 states, no error, and each of 12 faulty copies of the pipeline model fails | `make model` |
-| CI | half an hour | 478 passed, 0 failed, 13.3 min wall and 6,088 CPU-s with 8 jobs (not measured on 2 cores) | `make ci` |
+| CI | half an hour | 498 passed, 0 failed, 13.0 min wall with 8 jobs; CPU time not measured on this tree, and not measured on 2 cores | `make ci` |
 | Control outputs known after reset from X | every output | every unit, and the stitched 4-SM block, of an earlier RTL | `make xstart`, `make xstart-top` |
 | Stitched 4-SM block, glue buffered, node 0 with both routers, control and cluster barrier, worst setup at WC and hold at BC | no negative slack | −1,639.5 ps (transaction barriers to the target's warp head), +3.6 ps, of an earlier RTL | `make timing-block` |
 | Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) of an earlier RTL | `make gate-test`, `make gate-test-units` |
@@ -159,6 +159,6 @@ Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI 
 - Units and parts missing from the layout table have no layout with the present RTL and SDC (`make pnr`). Among them, detailed routing was stopped by the out-of-memory killer for the target's bank macros at 14.9 GB (`make pnr-target_banks`), its ingress queues at 20.7 GB (`make pnr-target_ingress`), its response merge at 10.8 GB beside other layouts (`make pnr-target_merge`) and the bulk engine above 20 GB (`make pnr-bulk`).
 - `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` have run only on an earlier RTL.
 - Dependent integer atomics on one word run at about one per 1.7 cycles, below the one per cycle the target document states (`make test-target`, `forwarding`).
-- `make ci` takes 6,088 CPU-s, above the 6,000 that would keep a 2-core machine near half an hour; the largest remaining cost is the C++ compile of one copy of the node's code per SM in each top-level build (`make ci`).
+- `make ci` took 6,088 CPU-s before the three new tests, above the 6,000 that would keep a 2-core machine near half an hour; the largest remaining cost is the C++ compile of one copy of the node's code per SM in each top-level build (`make ci`).
 - The router (2 ports, depths 12 and 9) and scope unit (2 SMs, depth 12) proofs are bounded, because neither an unbounded proof nor a deeper check finished in minutes. At depth 12 the scope proof first reaches nine local writes in flight, but not a release that completes over them (step 13) (`make formal`).
 - The pipeline model leaves out warp waves and the warp head's second candidate, lane sharing, merges, bulk data words, the response slots, the remote deficit and the ECC injection, and gives the scrub queue and the bulk update one slot each (`make model`).
