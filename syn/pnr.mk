@@ -25,7 +25,12 @@ PNR_FLOW = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT
   WORK_HOME=$(PNR_WORK) SYNTH_BUILD=4sm_64k SYNTH_UNIT=$*
 PNR_LOGS = $(PNR_WORK)/logs/asap7/imd/$*
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# Lay out every unit even after one fails, then judge them all from the table. A unit counts only
+# with the mark that its layout finished in this run, so reports left from an earlier run of a
+# unit that now fails are never read as a pass.
+pnr:
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS)) \
+	  || echo "pnr: some units failed, the table below names them"
 	@python3 syn/pnr_table.py $(PNR_WORK) $(PNR_UNITS)
 	@$(foreach unit,$(PNR_TOO_LARGE),echo "FAIL pnr-$(unit): too large to lay out whole$(if \
 	  $(PNR_CELLS_$(unit)), ($(PNR_CELLS_$(unit)) cells))";) [ -z "$(PNR_TOO_LARGE)" ]
@@ -33,6 +38,7 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 # Synthesize on its own first, so that a lock can be held around that step alone
 pnr-synth-%:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FAIL pnr-$*: FLOW_HOME is not set"; exit 1; }
+	@rm -f $(PNR_WORK)/finished/$*
 	@echo "pnr: synthesize $*, logs in $(PNR_LOGS)"
 	@TMPDIR=/tmp $(PNR_FLOW) synth > /dev/null \
 	  || { tail -30 $(PNR_LOGS)/1_2_yosys.log; echo "FAIL pnr-$* synthesis"; exit 1; }
@@ -47,4 +53,5 @@ pnr-%: pnr-synth-%
 	@echo "pnr: lay out $*"
 	@TMPDIR=/tmp $(PNR_FLOW) finish > $(PNR_LOGS)/pnr.log 2>&1 \
 	  || { tail -30 $(PNR_LOGS)/pnr.log; echo "FAIL pnr-$* layout"; exit 1; }
+	@mkdir -p $(PNR_WORK)/finished && touch $(PNR_WORK)/finished/$*
 	@python3 syn/pnr_table.py $(PNR_WORK) $*

@@ -16,9 +16,12 @@ SKEW = re.compile(r"^clock_skew BC (-?[\d.]+)$")
 ALLOWANCE = re.compile(r"^set unit_skew ([\d.]+)$", re.M)
 
 
+class Missing(Exception):
+    """A report of a unit is missing or unreadable."""
+
+
 def fail(message):
-    print(f"FAIL pnr table: {message}")
-    sys.exit(1)
+    raise Missing(message)
 
 
 def metric(path, key):
@@ -69,8 +72,32 @@ def skew_allowance():
     sdc = Path(__file__).with_name("imd.sdc")
     found = ALLOWANCE.search(sdc.read_text())
     if not found:
-        fail(f"no unit_skew in {sdc}")
+        print(f"FAIL pnr table: no unit_skew in {sdc}")
+        sys.exit(1)
     return float(found.group(1))
+
+
+def failed_row(unit, reason):
+    """A table row for a unit without figures."""
+    return f"| {unit} |" + " |" * 13 + f" FAIL: {reason} |"
+
+
+def row(work, unit, allowance):
+    """One unit's table row and whether it passes."""
+    logs = work / "logs" / "asap7" / "imd" / unit
+    reports = work / "reports" / "asap7" / "imd" / unit
+    if not (work / "finished" / unit).is_file():
+        return failed_row(unit, f"layout did not finish, see make pnr-{unit}"), False
+    logic, macros = cells(reports / "synth_stat.txt")
+    drc = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
+    area = metric(logs / "6_report.json", "finish__design__core__area")
+    utilization = metric(logs / "6_report.json", "finish__design__instance__utilization")
+    (nets, routed), skew, slack = corners(reports / "6_corners.rpt")
+    good = routed == nets and drc == 0 and skew <= allowance and all(
+        slack[c][0] >= 0 and slack[c][2] >= 0 for c in CORNERS)
+    timing = " | ".join(f"{slack[c][0]:.1f} | {slack[c][1]:.1f} | {slack[c][2]:.1f}" for c in CORNERS)
+    return (f"| {unit} | {logic:,} | {macros} | {routed:,} of {nets:,} | {drc} | {timing} "
+            f"| {skew:.1f} | {area:,.0f} | {100 * utilization:.1f}% | {'pass' if good else 'FAIL'} |"), good
 
 
 def main():
@@ -83,19 +110,12 @@ def main():
     print("|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|")
     failed = False
     for unit in sys.argv[2:]:
-        logs = work / "logs" / "asap7" / "imd" / unit
-        reports = work / "reports" / "asap7" / "imd" / unit
-        logic, macros = cells(reports / "synth_stat.txt")
-        drc = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
-        area = metric(logs / "6_report.json", "finish__design__core__area")
-        utilization = metric(logs / "6_report.json", "finish__design__instance__utilization")
-        (nets, routed), skew, slack = corners(reports / "6_corners.rpt")
-        good = routed == nets and drc == 0 and skew <= allowance and all(
-            slack[c][0] >= 0 and slack[c][2] >= 0 for c in CORNERS)
+        try:
+            line, good = row(work, unit, allowance)
+        except Missing as missing:
+            line, good = failed_row(unit, missing), False
         failed |= not good
-        timing = " | ".join(f"{slack[c][0]:.1f} | {slack[c][1]:.1f} | {slack[c][2]:.1f}" for c in CORNERS)
-        print(f"| {unit} | {logic:,} | {macros} | {routed:,} of {nets:,} | {drc} | {timing} "
-              f"| {skew:.1f} | {area:,.0f} | {100 * utilization:.1f}% | {'pass' if good else 'FAIL'} |")
+        print(line)
     sys.exit(1 if failed else 0)
 
 
