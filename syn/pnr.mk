@@ -1,8 +1,8 @@
 # Layout of the 4-SM, 64 KiB build
 
 PNR_WORK := $(BUILD)/pnr
-PNR_UNITS ?= cbar scope ctrl bulk txbar mcast req_router rsp_router $(PNR_TARGET_PARTS) \
-  $(PNR_REQ_AGENT_PARTS)
+PNR_UNITS ?= cbar exit lmem_mux scope ctrl bulk txbar mcast req_router rsp_router \
+  $(PNR_TARGET_PARTS) $(PNR_REQ_AGENT_PARTS)
 
 # The target is synthesized and laid out as its kept submodules. The transaction barriers are
 # one of them, named txbar.
