@@ -23,9 +23,11 @@ Make target                 Build           Writes                          Fail
 =========================== =============== =============================== ==========================================
 ``make synth``              16 SMs, 256 KiB ``build/syn``                   the flow fails, or a report or one of its
                                                                             sections is missing
-``make pnr``                4 SMs, 64 KiB   ``build/pnr``                   a unit has an unrouted net, a DRC
-                                                                            violation or negative slack, or is too
-                                                                            large to lay out whole
+``make pnr``                4 SMs, 64 KiB   ``build/pnr``                   a unit's layout does not finish, or it
+                                                                            has an unrouted net, a DRC violation,
+                                                                            negative slack or a clock spread over
+                                                                            the skew allowance, or is too large to
+                                                                            lay out whole
 ``make gate-netlist``       4 SMs, 64 KiB   ``build/gate/imd_top.v``        a unit netlist is missing or older than
                                                                             the RTL, or a port differs between the
                                                                             glue and a unit netlist
@@ -59,6 +61,9 @@ Unit           Top module           Instances at 16 SMs Notes
 ``mcast``      ``imd_mcast``        in the request      synthesized alone with its default flit
                                     router              type
 ``cbar``       ``imd_cbar``         1
+``exit``       ``imd_exit``         1                   laid out only
+``lmem_mux``   ``imd_lmem_mux``     16                  the node's local port merge, laid out
+                                                        only
 ============== ==================== =================== =========================================
 
 The request router takes its port count and channels as top-level
@@ -230,7 +235,7 @@ and the rules are in ``syn/pnr.mk``.
 =========================== ===================================================================
 Make target                 Runs
 =========================== ===================================================================
-``make pnr``                every unit of ``PNR_UNITS`` and the table of results
+``make pnr``                every unit of ``PNR_UNITS``, then the table of results of all of them
 ``make pnr-<unit>``         one unit through the whole flow (for example ``make pnr-scope``)
 ``make pnr-synth-<unit>``   the synthesis step alone, whose netlist the netlist checks use
 ``make pnr-timing-<unit>``  the synthesis step and the timing before placement
@@ -260,16 +265,27 @@ carries the ``keep_hierarchy`` attribute and needs no wrapper. The lane
 images are a part of their own because the coalescer with them is past
 60,000 cells.
 
-The logic of the target and the request agent that belongs to no part
-is not laid out.
+The exit unit and the node's local port merge are laid out as units of
+their own. The logic of the target and the request agent that belongs to
+no part, the rest of the node's glue and the reset synchronizer are not
+laid out.
+
+``make pnr`` lays out every unit even after one has failed, and then
+prints the table of all of them, so one run shows every miss. A unit
+counts only with the mark that ``make pnr-<unit>`` writes under
+``build/pnr/finished`` when the flow has finished, which each run removes
+before synthesis. Reports that an earlier run of a unit left behind are
+therefore never read as a result.
 
 Floorplan
 ---------
 
 The floorplan is set per unit in ``syn/config.mk``. Units run at 40%
 utilization, and units with many ports for their logic run lower,
-because the pins need about one micron of die edge per nine ports. Every
-RAM macro has a 2 um halo.
+because the pins need about one micron of die edge per nine ports. A
+unit's utilization is set near the highest that its ports allow, up to
+40%, because a larger die than the pins need only lengthens the wires
+and the clock tree. Every RAM macro has a 2 um halo.
 
 The 32 bank macros of ``target_banks`` (20 by 167 um each) are placed by
 ``syn/imd_target_banks_macros.tcl`` on a fixed die of 490 by 388 um, in
@@ -321,11 +337,12 @@ After the flow's final report, ``syn/pnr_corners.tcl`` writes the routed
 net count, the setup and hold slack at each corner and the clock latency
 spread at the fast corner. ``syn/pnr_table.py`` prints one row per unit
 from that report, the detailed router's DRC count (``5_2_route.json``)
-and the final area (``6_report.json``). It fails if a report or a line is
-missing, and it marks a unit ``FAIL`` unless every net is routed, the
+and the final area (``6_report.json``). A unit without its finished mark,
+or with a report or a line missing, gets a ``FAIL`` row that says why.
+Every other unit is marked ``FAIL`` unless every net is routed, the
 router reports no DRC violation, no setup or hold slack is negative at
 either corner and the clock latency spread is within the skew allowance
-of ``syn/imd.sdc``.
+of ``syn/imd.sdc``. The table fails if any row is ``FAIL``.
 
 Layout results
 --------------
