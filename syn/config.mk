@@ -122,6 +122,7 @@ UNIT_UTILIZATION_req_coalesce := 20
 UNIT_UTILIZATION_req_image := 10
 UNIT_UTILIZATION_req_gather := 14
 UNIT_UTILIZATION_req_done := 2
+UNIT_UTILIZATION_lmem_mux := 12
 
 # The target banks hold 32 bank macros of 20 by 167 um and 4,250 port bits. The macro placer
 # packed them with only the halos between them, which left no rows beside the macro pins for the
