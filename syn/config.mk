@@ -108,7 +108,7 @@ UNIT_UTILIZATION_ctrl := 25
 UNIT_UTILIZATION_bulk := 25
 UNIT_UTILIZATION_txbar := 30
 UNIT_UTILIZATION_mcast := 7
-UNIT_UTILIZATION_target_ingress := 15
+UNIT_UTILIZATION_target_ingress := 30
 UNIT_UTILIZATION_target_flit_ordered := 40
 UNIT_UTILIZATION_target_flit_bulk := 40
 UNIT_UTILIZATION_target_flit_own := 40
@@ -118,7 +118,7 @@ UNIT_UTILIZATION_target_arb := 35
 UNIT_UTILIZATION_target_core := 5
 UNIT_UTILIZATION_target_merge := 40
 UNIT_UTILIZATION_atomic := 25
-UNIT_UTILIZATION_req_coalesce := 20
+UNIT_UTILIZATION_req_coalesce := 35
 UNIT_UTILIZATION_req_image := 10
 UNIT_UTILIZATION_req_gather := 14
 UNIT_UTILIZATION_req_done := 2
@@ -142,6 +142,15 @@ UNIT_MACROS_rsp_router := $(SYN_DIR)/imd_router_macros.tcl
 UNIT_DIE_req_router := 0 0 262.44 128.16
 UNIT_CORE_req_router := 2.16 2.16 260.28 126.0
 UNIT_MACROS_req_router := $(SYN_DIR)/imd_router_macros.tcl
+# Units whose die is set by their pin count place pins on two layers at each edge, which about
+# doubles the pins per micron of edge. The detailed router's memory grows with the die area, and
+# a coalescer die sized for pins on one layer per edge took over 19 GB in detailed routing.
+UNIT_PINS_TWO_LAYERS := req_coalesce
+ifneq ($(filter $(SYNTH_UNIT),$(UNIT_PINS_TWO_LAYERS)),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
+
 ifneq ($(UNIT_DIE_$(SYNTH_UNIT)),)
 export DIE_AREA = $(UNIT_DIE_$(SYNTH_UNIT))
 export CORE_AREA = $(UNIT_CORE_$(SYNTH_UNIT))

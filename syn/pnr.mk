@@ -20,9 +20,11 @@ PNR_REQ_AGENT_PARTS := req_coalesce req_image req_gather req_reassemble req_trac
 # make pnr until they are split into parts that are laid out alone.
 PNR_TOO_LARGE :=
 
-# Run the flow with one job, as make synth does
+# Run the flow with one job, as make synth does, and with four threads. The detailed router's
+# memory grows with its threads, and at eight threads the request agent's coalescer passed 20 GB.
+PNR_THREADS ?= 4
 PNR_FLOW = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-  WORK_HOME=$(PNR_WORK) SYNTH_BUILD=4sm_64k SYNTH_UNIT=$*
+  WORK_HOME=$(PNR_WORK) SYNTH_BUILD=4sm_64k SYNTH_UNIT=$* NUM_CORES=$(PNR_THREADS)
 PNR_LOGS = $(PNR_WORK)/logs/asap7/imd/$*
 
 # Lay out every unit even after one fails, then judge them all from the table. A unit counts only
