@@ -285,7 +285,16 @@ utilization, and units with many ports for their logic run lower,
 because the pins need about one micron of die edge per nine ports. A
 unit's utilization is set near the highest that its ports allow, up to
 40%, because a larger die than the pins need only lengthens the wires
-and the clock tree. Every RAM macro has a 2 um halo.
+and the clock tree. The detailed router's memory grows with the die, so
+the units whose die is set by their pins (``UNIT_PINS_TWO_LAYERS``)
+place their pins on two metal layers at each edge (M4 and M6 on the top
+and bottom, M5 and M7 on the sides), which fits about twice the pins per
+micron, and their dies are sized to match. Every RAM macro has a 2 um
+halo.
+
+The flow routes with four threads (``PNR_THREADS``), because the
+detailed router's memory also grows with its threads. A whole
+``make pnr`` still needs the machine to itself.
 
 The 32 bank macros of ``target_banks`` (20 by 167 um each) are placed by
 ``syn/imd_target_banks_macros.tcl`` on a fixed die of 490 by 388 um, in
@@ -353,11 +362,20 @@ below gives the rest of their ``make pnr`` rows. TNS is the total
 negative setup slack and the clock skew the clock latency spread at the
 fast corner, both in ps.
 
+The rows of ``exit``, ``bulk``, ``target_merge`` and ``req_send`` were
+routed with eight threads, before ``PNR_THREADS`` lowered the count, and
+the rows of ``target_arb`` and ``txbar`` are of their earlier dies of
+10% and 25% utilization.
+
 ====================== ================ ==== ========= ======= ========== =========== =========== ==============================
 Unit                   Nets routed      DRC  WC TNS    BC TNS  BC clock   Core area   Utilization Make target
                                                                skew       (um²)
 ====================== ================ ==== ========= ======= ========== =========== =========== ==============================
 ``cbar``               268 of 268       0    0.0       0.0     2.8        405         7.6%        ``make pnr-cbar``
+``exit``               455 of 455       0    0.0       0.0     4.6        86          55.5%       ``make pnr-exit``
+``bulk``               41,068 of 41,068 0    0.0       0.0     32.2       21,038      26.8%       ``make pnr-bulk``
+``target_merge``       13,296 of 13,296 0    0.0       0.0     18.1       3,564       45.1%       ``make pnr-target_merge``
+``req_send``           16,362 of 16,362 0    0.0       0.0     15.7       4,387       47.2%       ``make pnr-req_send``
 ``ctrl``               25,210 of 25,210 0    0.0       0.0     24.8       8,201       33.6%       ``make pnr-ctrl``
 ``target_lrsp_lanes``  22,347 of 22,347 0    0.0       0.0     19.9       7,201       40.9%       ``make pnr-target_lrsp_lanes``
 ``target_lrsp_slots``  15,941 of 15,941 0    0.0       0.0     16.6       5,330       42.7%       ``make pnr-target_lrsp_slots``

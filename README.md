@@ -127,23 +127,27 @@ Synthesis of the default build, 533 MHz, slow corner, before placement, with the
 | Cluster barrier | 1 | 2,222 | +234.5 ps | arrival register to `arrived_o` |
 | Whole block, each unit times its instances | | 13,575,810 cells, 1,380,146 flops, 42,675,200 RAM bits | | |
 
-Layout of the 4-SM, 64 KiB build, 533 MHz, with the port constraints of `syn/imd.sdc` above, slack in ps at the slow (WC) and fast (BC) corners. A unit passes with every net routed, no DRC violation, no negative slack and a clock latency spread at BC within the SDC's skew allowance of 50 ps.
+Layout of the 4-SM, 64 KiB build, 533 MHz, with the port constraints of `syn/imd.sdc` above, slack in ps at the slow (WC) and fast (BC) corners. A unit passes with every net routed, no DRC violation, no negative slack and a clock latency spread at BC within the SDC's skew allowance of 50 ps. The target and the request agent, past 40,000 cells, are laid out unit by unit as their parts, and every other unit whole, with the block exit and the node's local port merge as units of their own. `make pnr` lays out every unit, prints the table of all of them and fails if any row fails. The logic of the target and the request agent outside their parts, the rest of the node's glue and the reset synchronizer are not laid out.
 
 | Unit | Cells | WC setup | WC hold | BC setup | BC hold | Result | Make target |
 |---|---|---|---|---|---|---|---|
 | Cluster barrier | 143 | +205.0 | +61.1 | +299.9 | +16.7 | pass | `make pnr-cbar` |
+| Block exit | 255 | +127.3 | +58.4 | +265.7 | +17.5 | pass | `make pnr-exit` |
+| Bulk engine | 38,374 | +22.2 | +43.2 | +275.3 | +13.4 | pass | `make pnr-bulk` |
+| Target: response merge | 10,899 | +212.2 | +43.4 | +295.8 | +10.0 | pass | `make pnr-target_merge` |
+| Request agent: flit send | 12,318 | +132.4 | +52.5 | +231.6 | +14.8 | pass | `make pnr-req_send` |
 | Control | 14,696 | +98.5 | +47.7 | +255.5 | +8.3 | pass | `make pnr-ctrl` |
 | Target: local response lanes | 21,955 | +213.2 | +76.5 | +299.4 | +22.7 | pass | `make pnr-target_lrsp_lanes` |
 | Target: local response slots | 14,977 | +138.6 | +49.1 | +267.2 | +12.6 | pass | `make pnr-target_lrsp_slots` |
 | Target: bulk acknowledgments | 3,016 | +176.6 | +61.7 | +282.9 | +19.9 | pass | `make pnr-target_bulk` |
-| Target: arbiter, under the grant loop split | 9,704 | −23.8 | +63.4 | +316.1 | +13.9 | fails setup at WC, from `wb_next_i` to `plain_grant_o` | `make pnr-target_arb` |
+| Target: arbiter, under the grant loop split, on its earlier die of 10% utilization | 9,704 | −23.8 | +63.4 | +316.1 | +13.9 | fails setup at WC, from `wb_next_i` to `plain_grant_o` | `make pnr-target_arb` |
 | Atomic unit | 12,661 | +69.9 | +57.6 | +265.9 | +17.0 | pass | `make pnr-atomic` |
-| Transaction barriers | 9,497 | −12.1 | +51.8 | +66.8 | +14.9 | fails setup at WC, at its operation offer `op_valid_o` due by 7% | `make pnr-txbar` |
+| Transaction barriers, on their earlier die of 25% utilization | 9,497 | −12.1 | +51.8 | +66.8 | +14.9 | fails setup at WC, at its operation offer `op_valid_o` due by 7% | `make pnr-txbar` |
 | Multicast stage | 594 | +210.6 | +46.8 | +300.2 | +10.4 | pass | `make pnr-mcast` |
 | Request agent: completion merge | 3,702 | +55.7 | +35.6 | +217.7 | +2.3 | pass | `make pnr-req_done` |
 | Request agent: trackers | 8,134 | +115.9 | +62.2 | +277.9 | +16.7 | pass | `make pnr-req_tracker` |
 | Scope unit | 6,614 | +119.2 | +64.8 | +257.5 | +18.5 | pass | `make pnr-scope` |
-| Every other unit and target part, among them the target's ingress queues, the request agent's other parts, the response router and the target's bank ports | | | | | | not run on the present RTL and SDC | `make pnr` |
+| Every other unit and part: the local port merge, both routers, the target's bank macros, ingress queues, flit heads, response slots, bank ports, warp load decode, warp head and warp bank offers, and the request agent's coalescer, lane images, gather and reassembly | | | | | | not laid out to the end on the present RTL, SDC and floorplans | `make pnr` |
 
 ## Known issues
 
@@ -156,7 +160,7 @@ Failing tests stay in the suite and are named in `dv/known_failures.txt`, so CI 
 - Under the port drivers and loads of `syn/imd.sdc`, these units keep less than 190 ps before placement (`make synth`): the request agent's parts (+120.1 to +177.9 ps), the ingress queues (+153.3), the bank macros' read data (+157.0, the macro's 218 ps clock-to-output time), the ordered and own-rank response slots (+161.0, +180.5), the local response slots (+179.6), the request router (+112.7, from a multicast stage's registers through the allocation into its age register), the bulk engine (+171.7), the scope unit (+173.6) and the control unit (+123.9). Every one of them that was laid out passes (layout table).
 - The request agent's own-rank hold closes the local port and the bulk engine's reads through one gate of glue in the cycle it rises, because a registered hold would let a local request pass an own-rank flit (`make timing-block`).
 - The stitched block's hold has not been timed after placement with propagated clocks. `make timing-block` times the stitched netlist before placement with an ideal clock, and was last run on an earlier RTL and SDC with nodes 1 to 3 emptied, where it missed setup by 1,639.5 ps at WC from the transaction barriers' `busy_o` into the target's warp head. Hold between units rests on the SDC's agreeing port delays and the clock spread check of each layout. No 16-SM block is stitched.
-- Units and parts missing from the layout table have no layout with the present RTL and SDC (`make pnr`). Among them, detailed routing was stopped by the out-of-memory killer for the target's bank macros at 14.9 GB (`make pnr-target_banks`), its ingress queues at 20.7 GB (`make pnr-target_ingress`), its response merge at 10.8 GB beside other layouts (`make pnr-target_merge`) and the bulk engine above 20 GB (`make pnr-bulk`).
+- `make pnr` fails. The target's grant loop parts fail setup (above), and the units at the end of the layout table have not been laid out to the end on the present floorplans, so their result is not known. Detailed routing needs memory in proportion to the die: at 8 threads the bulk engine took 16.7 GB, the bank macros 13.5 GB (stopped by the out-of-memory killer beside another layout, `make pnr-target_banks`), the local port merge 20.7 GB on a 12% die and the coalescer 20 GB on a 20% die. The flow now routes with 4 threads (`PNR_THREADS`), places the pins of the pin-bound units on two layers per edge, and sizes their dies from their ports, but the coalescer still took 17 GB on its smaller die and had 2,499 violations left after three of the router's iterations, and was stopped (`make pnr-req_coalesce`). The lane images, the local port merge, the ingress queues and both routers were not run on the new floorplans. Run `make pnr` alone on the machine.
 - `make gate-test` has not run on the whole stitched netlist, and `make xstart-top` and `make gate-test-units` have run only on an earlier RTL.
 - Dependent integer atomics on one word run at about one per 1.7 cycles, below the one per cycle the target document states (`make test-target`, `forwarding`).
 - `make ci` took 6,088 CPU-s before the three new tests, above the 6,000 that would keep a 2-core machine near half an hour; the largest remaining cost is the C++ compile of one copy of the node's code per SM in each top-level build (`make ci`).
