@@ -115,14 +115,16 @@ UNIT_UTILIZATION_target_flit_own := 40
 UNIT_UTILIZATION_target_rsp_ordered := 30
 UNIT_UTILIZATION_target_rsp_own := 30
 UNIT_UTILIZATION_target_arb := 35
-UNIT_UTILIZATION_target_core := 5
+UNIT_UTILIZATION_target_core := 12
 UNIT_UTILIZATION_target_merge := 40
 UNIT_UTILIZATION_atomic := 25
 UNIT_UTILIZATION_req_coalesce := 35
-UNIT_UTILIZATION_req_image := 10
+UNIT_UTILIZATION_req_image := 30
 UNIT_UTILIZATION_req_gather := 14
 UNIT_UTILIZATION_req_done := 2
-UNIT_UTILIZATION_lmem_mux := 12
+UNIT_UTILIZATION_target_warp_head := 25
+UNIT_UTILIZATION_target_warp_picks := 35
+UNIT_UTILIZATION_lmem_mux := 35
 
 # The target banks hold 32 bank macros of 20 by 167 um and 4,250 port bits. The macro placer
 # packed them with only the halos between them, which left no rows beside the macro pins for the
@@ -145,7 +147,8 @@ UNIT_MACROS_req_router := $(SYN_DIR)/imd_router_macros.tcl
 # Units whose die is set by their pin count place pins on two layers at each edge, which about
 # doubles the pins per micron of edge. The detailed router's memory grows with the die area, and
 # a coalescer die sized for pins on one layer per edge took over 19 GB in detailed routing.
-UNIT_PINS_TWO_LAYERS := req_coalesce
+UNIT_PINS_TWO_LAYERS := req_coalesce req_image lmem_mux target_core target_warp_head \
+  target_warp_picks
 ifneq ($(filter $(SYNTH_UNIT),$(UNIT_PINS_TWO_LAYERS)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
