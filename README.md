@@ -95,7 +95,7 @@ Figures from `make ci` unless another target is named.
 | Lines, branches, cover points, 4-SM top-level tests | 90%, 90%, all | 99.6%, 98.5%, 95 of 95 (72 tests) | `make coverage` |
 | Mutants | 30, at most 2 waived | 38 rows (30 drawn, 8 written for the design review's faults): 33 killed by their tests, M03, M12 and M14 proved equivalent by eqy, M05 and M09 waived | `make mutants` |
 | Message and bank pipeline models | no error | 569,179 and 714,527 states, no error, and each of 12 faulty copies of the pipeline model fails | `make model` |
-| CI | half an hour | 498 passed, 0 failed, 13.0 min wall with 8 jobs; CPU time not measured on this tree, and not measured on 2 cores | `make ci` |
+| CI | half an hour | 500 passed, 0 failed, 25.9 min wall with 8 jobs on a machine shared with other builds; CPU time not measured on this tree, and not measured on 2 cores | `make ci` |
 | Control outputs known after reset from X | every output | every unit, and the stitched 4-SM block, of an earlier RTL | `make xstart`, `make xstart-top` |
 | Stitched 4-SM block, glue buffered, node 0 with both routers, control and cluster barrier, worst setup at WC and hold at BC | no negative slack | −1,639.5 ps (transaction barriers to the target's warp head), +3.6 ps, of an earlier RTL | `make timing-block` |
 | Top-level test `sizes` on the netlist | pass | not run on the whole block, pass with six units' netlists (983,635 cells) of an earlier RTL | `make gate-test`, `make gate-test-units` |
