@@ -292,9 +292,10 @@ and bottom, M5 and M7 on the sides), which fits about twice the pins per
 micron, and their dies are sized to match. Every RAM macro has a 2 um
 halo.
 
-The flow routes with four threads (``PNR_THREADS``), because the
-detailed router's memory also grows with its threads. A whole
-``make pnr`` still needs the machine to itself.
+The flow routes with four threads (``PNR_THREADS``). The thread count
+changed little of the memory: on the coalescer's earlier die of 20%
+utilization the detailed router reached 20 GB with eight threads and
+19 GB with four. A whole ``make pnr`` still needs the machine to itself.
 
 The 32 bank macros of ``target_banks`` (20 by 167 um each) are placed by
 ``syn/imd_target_banks_macros.tcl`` on a fixed die of 490 by 388 um, in

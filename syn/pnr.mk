@@ -21,7 +21,8 @@ PNR_REQ_AGENT_PARTS := req_coalesce req_image req_gather req_reassemble req_trac
 PNR_TOO_LARGE :=
 
 # Run the flow with one job, as make synth does, and with four threads. The detailed router's
-# memory grows with its threads, and at eight threads the request agent's coalescer passed 20 GB.
+# memory follows the die more than the threads: the coalescer on its earlier die took 20 GB with
+# eight threads and 19 GB with four.
 PNR_THREADS ?= 4
 PNR_FLOW = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(PNR_WORK) SYNTH_BUILD=4sm_64k SYNTH_UNIT=$* NUM_CORES=$(PNR_THREADS)
